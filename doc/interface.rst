@@ -1,0 +1,366 @@
+Abiul-MXU interface
+===================
+
+The MXU has one clock (``i_clk``, rising edge) and one synchronous active-low reset
+(``i_rst_n``). It talks to the core through an issue port and a set of report outputs, and to the
+core's load-store unit (LSU) through a tagged request and response port. Types are those of
+``mxu_pkg``. This document gives everything that can be seen at the ports and registers.
+
+Ports
+-----
+
+Core side
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_uop_valid``
+     - in
+     - logic
+     - a micro-op is offered
+   * - ``o_uop_ready``
+     - out
+     - logic
+     - the queue has room; low when the queue is full and in every reset cycle
+   * - ``i_uop``
+     - in
+     - ``uop_t``
+     - the micro-op
+   * - ``i_flush``
+     - in
+     - logic
+     - one-cycle pulse that discards every queued micro-op
+   * - ``o_issued_valid``, ``o_issued_id``
+     - out
+     - logic, ``id_t``
+     - a micro-op issued in this cycle
+   * - ``o_done_valid``, ``o_done``
+     - out
+     - logic, ``mem_done_t``
+     - a LOAD or STORE has received its last response
+   * - ``o_trap_valid``, ``o_trap_id``
+     - out
+     - logic, ``id_t``
+     - one-cycle pulse naming the oldest faulted LOAD or STORE
+   * - ``o_result_valid``, ``o_result``
+     - out
+     - logic, ``result_t``
+     - READC row or CSRR value with the op's id
+   * - ``o_idle``
+     - out
+     - logic
+     - queue empty and nothing in flight
+
+LSU side
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``o_mem_req_valid``, ``i_mem_req_ready``
+     - out, in
+     - logic
+     - request handshake
+   * - ``o_mem_req``
+     - out
+     - ``mem_req_t``
+     - write, 5-bit tag, 64-bit address, 64 bytes of write data
+   * - ``i_mem_rsp_valid``
+     - in
+     - logic
+     - a response, which the MXU always takes
+   * - ``i_mem_rsp``
+     - in
+     - ``mem_rsp_t``
+     - tag, 64 bytes of read data, fault and 4-bit cause
+   * - ``i_mem_idle``
+     - in
+     - logic
+     - the LSU holds no MXU request
+
+There are no other ports. Every report output is valid-only, and the core must take every report in
+the cycle in which it is presented.
+
+Micro-ops
+---------
+
+Every micro-op carries an id chosen by the core. The MXU echoes it in every report about the op and
+never interprets it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Fields used
+     - Effect
+   * - MMA
+     - ``c_tile``, ``a_tile``, ``b_tile``, ``fmt``, ``a_signed``, ``b_signed``
+     - C[c] += T[a] x T[b]^T, so C[i][j] += sum over k of A[i][k] x B[j][k]
+   * - LOAD
+     - ``tile``, ``base``, ``stride``, ``row``
+     - row r of tile ``tile`` takes the 64 bytes at base + r x stride, for r = ``row`` .. 15
+   * - STORE
+     - ``tile``, ``base``, ``stride``, ``row``
+     - the 64 bytes at base + r x stride take row r of tile ``tile``, for r = ``row`` .. 15
+   * - ZERO
+     - ``c_tile``
+     - every word of C[c] becomes 0
+   * - READC
+     - ``c_tile``, ``row``
+     - the result port returns row ``row`` of C[c]
+   * - CSRR
+     - ``csr_addr``
+     - the result port returns the register, zero-extended to 512 bits
+   * - CSRW
+     - ``csr_addr``, ``csr_wdata``
+     - writes the register
+
+- Tiles 0 to 7 are the input tiles, 16 rows of 64 bytes each. Tiles 8 to 11 are the accumulator
+  tiles C0 to C3, 16 rows of sixteen 32-bit words. Word j of a C row is bytes 4j..4j+3, little-endian.
+  LOAD and STORE reach all 12 tiles, so software can save and restore the unit.
+- Addresses are 64-bit and wrap modulo 2^64. The LSU handles alignment and translation.
+- A LOAD or STORE whose ``tile`` is 12 to 15, and the op code ``OP_RSVD``, are reserved. Such an op
+  issues with an issued report and has no other effect (no memory-done report).
+- Fields that an op does not use are ignored.
+
+Arithmetic
+----------
+
+Formats are INT8 (K = 64 bytes a row), INT4 (K = 128, element 2n in bits 3:0 of byte n and element
+2n+1 in bits 7:4) and FP8 in E4M3 and E5M2 (K = 64).
+
+- INT8 and INT4. Each operand is signed (two's complement) or unsigned, as ``a_signed`` and
+  ``b_signed`` say. The products and C are summed modulo 2^32, and C holds the result as a 32-bit
+  two's complement word.
+- FP8. C is read as FP32 and the result is RNE(C + sum of the 64 products), computed exactly and
+  rounded once to nearest even into FP32. Subnormal inputs and outputs are kept. ``a_signed`` and
+  ``b_signed`` are ignored.
+- E4M3 has bias 7, three fraction bits and no infinity. S.1111.111 is its NaN, and S.1111.110 (448) is
+  its largest value. E5M2 has bias 15 and two fraction bits. S.11111.00 is infinity and S.11111.xx with
+  xx not zero is NaN.
+
+FP8 special values and flags, per output element:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+     - Flags set
+   * - any NaN input among the 64 products
+     - 0x7FC00000
+     - none (invalid only if another row of this table sets it)
+   * - a product of infinity and zero
+     - 0x7FC00000
+     - invalid
+   * - +infinity and -infinity among the products and C
+     - 0x7FC00000
+     - invalid
+   * - C is a signalling NaN (bit 22 clear)
+     - 0x7FC00000
+     - invalid
+   * - C is a quiet NaN
+     - 0x7FC00000
+     - none
+   * - infinite products of one sign, C finite or of the same sign
+     - that infinity
+     - none
+   * - C infinite, the products finite
+     - C
+     - none
+   * - finite, the rounded magnitude is 2^128 or more
+     - infinity of the sum's sign
+     - overflow and inexact
+   * - finite, the result differs from the exact sum
+     - RNE(C + sum)
+     - inexact
+   * - exact sum is zero
+     - -0 only when every product is -0 and C is -0, otherwise +0
+     - none
+
+A product is -0 when it is zero and the signs of its operands differ. The flags are sticky bits of
+FFLAGS, the OR over every output element of every FP op. INT ops set no flag. Tile operations never
+trap.
+
+Issue and completion
+--------------------
+
+The MXU behaves as if every issued micro-op executed alone in the order in which the core sent it.
+The scoreboard holds an op back until that is true, so any two ops that touch one tile (as source,
+destination or C) take effect in program order. Independent ops overlap.
+
+- An op is accepted in a cycle in which ``i_uop_valid`` and ``o_uop_ready`` are high and
+  ``i_flush`` is low.
+- Ops issue in the order in which they were accepted, at most one a cycle, and each issue is shown by
+  ``o_issued_valid`` with its id in the issue cycle t.
+- READC and CSRR return their data on the result port in t+1. Results therefore come in issue order.
+- An MMA's C is readable by a STORE or READC that issues at t+22 or later. A READC or STORE of a C
+  behind an MMA on it issues at t+22 when nothing else holds it.
+- MMAs issue at most once every 16 cycles. Back-to-back MMAs issue exactly 16 cycles apart whatever
+  their tiles and formats, when their tiles hold no pending load.
+- A LOAD or STORE reports ``o_done`` once its last response has arrived. These reports come in
+  completion order, which can differ from issue order. The report of a LOAD comes no earlier than the
+  cycle in which its last row is written, so an op behind it sees the whole tile.
+- A LOAD into a tile that an older MMA still reads issues in that MMA's t+15 at the earliest.
+- Memory order. A LOAD waits for every older STORE to complete, and a STORE waits for every older LOAD
+  and STORE to complete. MMA, READC and ZERO may issue while older memory ops are incomplete.
+- CSRR and CSRW issue only when every older op is complete, so a CSRR of FFLAGS sees the flags of every
+  older MMA, and an MMA behind a CSRW of CFG uses the new value.
+- ``o_idle`` is high when the queue is empty and nothing is in flight: no array op, no memory op and
+  no pending trap.
+
+Where requests meet on one address or resource
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - two ops on one tile
+     - program order
+   * - rows of one STORE that overlap in memory (stride below 64, stride 0)
+     - the MXU sends them in increasing row order and the LSU applies writes in request order, so the
+       highest row wins
+   * - a LOAD of bytes that an older STORE writes
+     - the LOAD sees the STORE (memory order)
+   * - two LOADs into one tile
+     - the younger waits for the older, so its rows win
+   * - order of requests within one op, and of responses
+     - rows go out in increasing order, responses come in any order
+   * - order of ``o_done`` reports between ops
+     - free (completion order)
+   * - a flush and an offered op in one cycle
+     - the op is discarded
+   * - a flush and a fault response in one cycle
+     - the freeze starts and stays until a flush after the trap
+
+Faults, trap and replay
+-----------------------
+
+A response with ``fault`` set marks its row. The data of a faulted LOAD row is not written.
+
+1. From the first fault response, no op issues later than the cycle after it (fault freeze).
+   Ops that already issued complete.
+2. Each LOAD and STORE reports ``o_done`` with ``fault`` set if any row faulted, ``row`` the lowest
+   faulting row and ``cause`` that row's cause. Rows below ``row`` are complete. Rows at or above it
+   may or may not have been written. Without a fault, ``row`` and ``cause`` are 0.
+3. Once no issued LOAD or STORE is outstanding, ``o_trap_valid`` pulses once with the id of the oldest
+   faulted op (in issue order). RESTART and FAULT_INFO take its restart row, tile, cause and id.
+4. The core then pulses ``i_flush``. Only a flush after the trap pulse lifts the freeze. A flush
+   before the trap, or in the trap cycle, empties the queue but keeps the freeze and the pending trap.
+5. The core re-sends each faulted LOAD or STORE, oldest first, with ``row`` set to its restart row,
+   and then every op that it had sent and that was not reported issued.
+
+Ops that issued are never re-sent, so replay needs no idempotence. Re-running a faulted op after
+younger ops completed is safe, because no younger op read or wrote its destination, wrote its STORE
+source, or touched memory.
+
+Flush
+~~~~~
+
+A flush in cycle f discards every queued op and an op offered in f. The op selected in f, which would
+otherwise issue in f+1, does not issue. Every op reported issued in f or earlier completes, and no
+discarded op is reported later. A flush does not stop memory ops already issued.
+
+LSU contract
+------------
+
+- A request is taken in a cycle with ``o_mem_req_valid`` and ``i_mem_req_ready`` high. Once
+  ``o_mem_req_valid`` is high it stays high with the same request until taken.
+- At most 32 requests are outstanding, one for each tag. A tag is reused only after its response.
+- Responses come in any order, at most one a cycle, with the tag of their request. The MXU has no
+  response ready and takes every response.
+- A write carries 64 bytes, all of which are written. Overlapping writes take effect in request order.
+- The data of a faulted response is ignored.
+- ``i_mem_idle`` is high when the LSU holds no request from the MXU.
+
+Reset
+-----
+
+There is one clock domain, so the whole block resets together. Reset clears the queue, the scoreboard,
+the slots, the memory contexts, the tags, the chain state and the registers (to the values in the
+register table). Tile contents are undefined after reset.
+
+- While ``i_rst_n`` is low, ``o_uop_ready`` and ``o_mem_req_valid`` are low and responses are dropped.
+  Every report output is low from the first reset cycle onward.
+- After reset, the MXU sends no request and drops every response until it has seen ``i_mem_idle``
+  high. The core may send an op in the first cycle after reset, and it is accepted when
+  ``o_uop_ready`` is high.
+- Requests and responses of ops that were in flight at reset are lost. The core treats every op
+  without a report as not executed.
+
+Registers
+---------
+
+CSRs are reached by CSRR and CSRW. Unused bits read 0, addresses not listed read 0, and writes to them
+or to read-only registers are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Bits
+     - Access
+     - Reset
+   * - 0x000
+     - ID
+     - [7:0] version (0x01), [15:8] array rows, [23:16] array columns, [31:24] INT8 K pairs a step
+     - RO
+     - 0x04101001 at full size
+   * - 0x001
+     - CFG
+     - [0] GATE_EN, accumulator clock gating on zero Booth digits
+     - RW
+     - 0
+   * - 0x002
+     - FFLAGS
+     - [0] NX inexact, [1] OF overflow, [2] NV invalid
+     - RW, set by FP ops
+     - 0
+   * - 0x003
+     - RESTART
+     - [3:0] restart row of the last trap
+     - RO
+     - 0
+   * - 0x004
+     - FAULT_INFO
+     - [7:0] id, [11:8] tile, [12] write (STORE), [13] valid, [19:16] cause, of the last trap
+     - RO
+     - 0
+   * - 0x005
+     - STATUS
+     - [3:0] queued ops, [4] busy, [5] freeze, sampled in the issue cycle of the CSRR
+     - RO
+     - 0
+
+GATE_EN changes power only. Results and cycle counts are the same with it on or off.
+
+Latency and throughput
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - MMA issue to every C row readable
+     - 22 cycles, every format
+   * - MMA issue interval
+     - 16 cycles
+   * - READC and CSRR issue to result
+     - 1 cycle
+   * - queue depth
+     - 8 micro-ops
+   * - outstanding LSU requests
+     - 32

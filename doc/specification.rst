@@ -1,0 +1,251 @@
+Abiul-MXU specification
+=======================
+
+The MXU is an output-stationary 16x16 dot-product array for a server CPU core. It computes
+C += A x B^T on eight 1 KiB input tiles and four 16x16 accumulator tiles. Every tile
+operation takes 16 cycles whatever its data. Committed micro-ops from the core enter an
+in-order queue, and a scoreboard issues each one into fixed slots. Memory traffic goes through
+a tagged, out-of-order port to the core's load-store unit (LSU). One clock (400 MHz target) and
+one synchronous active-low reset cover the whole block.
+
+The ports, micro-op encoding, reports and registers are given in the interface specification
+(doc/interface.rst). This note covers the inside of the block.
+
+Block diagram
+-------------
+
+::
+
+   core port <--> mxu_seq (queue, scoreboard, slot table, flush, fault freeze, trap)
+                    |  array slots          | memory ops          | CSR ops
+                    v                       v                     v
+   LSU port <---> mxu_ldst (address generation, 32 tags, contexts, faults, store buffer) <-> mxu_csr
+                   | load rows      ^ store columns     ^ C rows (store), C load rows
+                   v                |                   |
+                mxu_trf (8 input tiles, 16 skewed banks) +--> mxu_res (C tiles, CPA, FP32 round, flags)
+                   | A and B K-slices (2 x 16 x 4 B)             ^ 256 carry-save pairs and FP side data
+                   v                                             |
+                mxu_unpk (decode, Booth encoding, broadcast) --> mxu_arr (16x16 PEs, each with mxu_fpal)
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - mxu_seq
+     - 8-entry queue, per-tile scoreboard, slot reservation, chain tracking, in-order issue,
+       flush, fault freeze and trap
+   * - mxu_trf
+     - 8 input tiles in 16 skewed banks, a 32-bit K-slice read of every row of two tiles per
+       cycle (A and B ports) and one 512-bit row write per cycle
+   * - mxu_ldst
+     - row address generation, tag table, four memory-op contexts, fault capture, completion
+       reports, store buffer and drain
+   * - mxu_unpk
+     - per A row and B row: format decode, FP8 class and exponent split, Booth encoding of B,
+       broadcast registers
+   * - mxu_arr
+     - 16x16 PEs, each with the Booth partial products of every K pair of a step in one
+       carry-save tree with its accumulator
+   * - mxu_fpal
+     - one per PE: lane placement into the exact FP window, exponent maximum, special-value
+       sticky bits
+   * - mxu_res
+     - drain capture, the single carry-propagate add with C, FP32 normalize and round, flags,
+       the four C tiles
+   * - mxu_csr
+     - CFG, FFLAGS, RESTART, FAULT_INFO, STATUS and ID
+
+Shared types live in ``mxu_pkg``. The operand encoding between mxu_unpk and mxu_arr lives in
+``mxu_dp_pkg``. RAMs and clock gates sit behind the wrappers ``mxu_ram_1r1w`` and
+``mxu_clkgate``.
+
+Array pipeline and slots
+------------------------
+
+Cycle t is the issue cycle of an array op, in which the tile file sees the op's first read. The
+sequencer decides in t-1, so every unit input in the table below comes from a register. Every
+format uses the same slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - t .. t+15
+     - mxu_seq drives ``arr_ctl`` with step s = 0..15, and mxu_trf presents the bank addresses
+   * - t+1 .. t+16
+     - mxu_trf returns K-slice s of the 16 A rows and 16 B rows with ``arr_ctl`` delayed one
+       cycle, and mxu_unpk decodes it into its broadcast registers
+   * - t+2 .. t+17
+     - mxu_arr performs step s, and the accumulators load at the end of the cycle
+   * - t+18
+     - mxu_seq drives ``drain`` and mxu_res captures every carry-save pair, its FP side data
+       and the C tile
+   * - t+19 .. t+21
+     - carry-propagate add, FP normalize and round, write-back of the C tile by the end of t+21
+   * - t+22
+     - every row of C and the flags are visible to a STORE, READC or CSRR
+
+The next array op can issue at t+16, so its step 0 runs in t+18 while mxu_res captures the
+previous result. The accumulator register therefore still holds the old result during t+18 and
+needs no shadow copy. Issue to the last readable C row is 22 cycles in every format, which is the
+ceiling, so no stage may be added to this path. A unit that misses timing retimes within its own
+slots.
+
+A STORE of an input tile takes an array slot. It reads the A port in t..t+15 with
+``arr_ctl.store`` set, and mxu_ldst takes each returned K-slice as one 32-bit column of the
+store buffer.
+
+Unit interface timing
+---------------------
+
+A signal "in cycle x" is high during cycle x and is taken at the clock edge that ends it.
+
+- ``arr_ctl`` (mxu_seq to mxu_trf): in t..t+15, one step a cycle. ``chain_start`` and every
+  other field stay constant over the op.
+- Tile file read (mxu_trf): the RAM read is synchronous. The slices and ``arr_ctl`` come out in
+  t+1..t+16. A row write in cycle x is seen by a read whose ``arr_ctl`` is in x+1 or later. A read
+  and a write of the same row in one cycle never happen, because the scoreboard keeps them apart.
+- ``a_opnd``, ``b_opnd`` and ``arr_ctl`` (mxu_unpk to mxu_arr): registered, in t+2..t+17.
+- ``pe`` (mxu_arr to mxu_res): the accumulator registers. In step 0 of an op with
+  ``chain_start`` the accumulator loads the step's products, otherwise it adds them.
+- ``drain`` (mxu_seq to mxu_res): in t+18 of every MMA that is not continued by a chained op.
+  mxu_res reads the C tile as it stands in t+18 (every write that landed by the end of t+17),
+  writes the result back by the end of t+21, and raises ``fflags_set`` for the op's FP flags no
+  later than t+21.
+- ``crow_rd`` (mxu_seq to mxu_res): a row read in cycle x sees every write that landed by the end
+  of x-1. ``crow_rd_data`` is registered and comes out in x+1.
+- ``czero`` in cycle x clears the tile at the end of x. ``crow_wr`` in cycle x writes the row at
+  the end of x. Writes to different C tiles in one cycle are independent. Two writes to one
+  tile in one cycle never happen.
+- ``mem_cmd`` (mxu_seq to mxu_ldst): in the issue cycle of a LOAD or STORE. ``ctx_free`` and
+  ``sb_free`` already count a command that is present in the same cycle, so the sequencer can
+  decide from them directly.
+- ``trf_wr`` and ``crow_wr`` (mxu_ldst): one load row a cycle at most, in any row order.
+- ``mem_cpl`` (mxu_ldst to mxu_seq and the core): one per LOAD or STORE, once every response of
+  the op has arrived and, for a LOAD, no earlier than the cycle of its last row write. At most
+  one a cycle.
+- ``fault_seen`` (mxu_ldst to mxu_seq): high no later than the ``mem_cpl`` of the faulted op.
+- ``fault_rec`` (mxu_ldst): the oldest faulted op, in issue order, since the last trap. It is
+  cleared by the trap pulse.
+- ``csr_cmd`` (mxu_seq to mxu_csr): in the issue cycle. A CSRW takes effect at the end of that
+  cycle. CSRR data is registered and comes out in t+1.
+
+Arithmetic
+----------
+
+Formats are INT8 (K = 64), INT4 (K = 128, element 2n in bits 3:0 of byte n and element 2n+1 in
+bits 7:4) and FP8 in E4M3 and E5M2 (K = 64). Row r of A feeds PE row r, and row c of B feeds PE
+column c. K-slice s of a row is bytes 4s..4s+3, so step s of an INT8 op covers K = 4s..4s+3 and
+step s of an INT4 op covers K = 8s..8s+7.
+
+Integer operands are each signed or unsigned. The products enter the carry-save tree as radix-4
+Booth partial products of B, selected against A. The tree adds every product of the step and the
+accumulator pair, and no carry-propagate add happens in the array. INT accumulation wraps
+modulo 2^32, so the INT result is the low 32 bits of the pair's sum.
+
+A Booth digit of zero isolates its partial-product row. When CFG enables gating, the accumulator
+clock of a PE whose step adds nothing is gated through ``mxu_clkgate``. The clock is always
+enabled in step 0 of a chain, because the accumulator must load rather than hold, and the fpal
+side registers are clocked in every FP step, because a zero product can still change a sticky bit.
+Results and timing are identical with gating on and off.
+
+FP8 datapath
+~~~~~~~~~~~~
+
+mxu_unpk splits each FP8 element into its sign, its integer significand m (hidden bit included,
+subnormals use exponent 1) and its effective biased exponent e. With e - 1 = 4q + f it forms the
+signed 8-bit operand +-(m << f), at most 120 in magnitude, so the INT8 Booth hardware multiplies
+both FP8 formats. The value of the operand is (m << f) x 2^(4q - 9) for E4M3 and
+(m << f) x 2^(4q - 16) for E5M2.
+
+mxu_fpal adds the q of the row and column to find each lane's coarse offset (0..6 for E4M3,
+0..14 for E5M2) and places the lane's carry-save pair 4 x offset bits up in the window. The
+window is 76 bits wide with its LSB at 2^-18 for E4M3 and 2^-32 for E5M2. The largest E5M2 sum of
+64 products needs 75 bits with its sign, so the window sum is exact.
+
+mxu_fpal also keeps, per output and per op, the largest ea + eb over products with two nonzero
+significands, and the sticky bits NaN input, invalid product (infinity times zero), +infinity
+product, -infinity product and every product -0.
+
+mxu_res computes RNE(C + S) exactly, where S is the window sum. C stays exact down to 27 bits
+below the window LSB (2^-45 for E4M3, 2^-59 for E5M2), and only lower C bits become sticky,
+because a nonzero S is at least one window LSB. When S is exactly zero, a finite C is returned
+unchanged. When C dominates, S becomes sticky. Subnormal inputs and outputs are kept.
+
+- Any NaN input, an invalid product, opposite infinities among the products and C, or a NaN in C
+  gives the canonical NaN 0x7FC00000.
+- Invalid is set by infinity times zero, by opposite infinities and by a signalling NaN in C. It
+  is not set by FP8 NaN inputs or by a quiet NaN in C.
+- Overflow after rounding gives infinity of the sum's sign and sets overflow and inexact.
+- A result that differs from the exact sum sets inexact.
+- An exact zero is -0 only when every product is -0 and C is -0, otherwise +0.
+
+E4M3 has no infinity, and S.1111.111 is its NaN. E5M2 uses S.11111.00 for infinity and
+S.11111.xx for NaN.
+
+Accumulator chains
+------------------
+
+The PE accumulator starts at zero for each new chain. C never enters the array, and mxu_res adds
+it during resolve, so the one carry-propagate add sees C and the carry-save pair together.
+
+- An INT op that issues exactly 16 cycles after an INT op with the same C and the same format
+  (INT8 or INT4) continues that op's chain. Its ``chain_start`` is low, and the earlier op gets no
+  drain. Signedness may differ between the two.
+- Every other MMA drains at its t+18: an FP op, an INT op with no continuing op, and the last op
+  of a chain. A chain never outlives the back-to-back run.
+- An MMA is complete at its t+21, or at its last step when a chained op continues it.
+
+Issue rules
+-----------
+
+The queue issues in order from its head, at most one op a cycle. An op issues only when every
+rule below holds, and nothing issues while the fault freeze holds.
+
+- RAW. Every tile that it reads has no load pending, and every fixed-slot write to it lands before
+  the op's own read. An MMA reads its C at its t+18.
+- WAR. A LOAD into a tile that an older op still reads issues no earlier than the cycle of that
+  op's last read of the tile. A STORE keeps its source read-busy until its last response.
+- WAW. No older write to the same tile lands after the op's own first write.
+- The slots that it needs are free: the tile file ports for t..t+15, the C row read port and the
+  result port.
+- Memory order. A LOAD waits until no older STORE is incomplete. A STORE waits until no older LOAD
+  or STORE is incomplete. MMA, READC and ZERO may pass incomplete memory ops.
+- The store buffer holds one tile, so a STORE waits until the previous one has sent its last row.
+- CSR ops issue only when every older op is complete.
+
+Back-to-back MMAs on one C, in any mix of formats, issue every 16 cycles, because the C hazard
+compares slots. The older op writes C by its t+21, which is before the younger op's t+18.
+
+Memory path and faults
+----------------------
+
+mxu_ldst keeps up to four memory-op contexts and 32 tags. Row r of an op is at
+base + r x stride, modulo 2^64, for r = start_row .. 15. Requests of consecutive loads follow
+with no gap, so with 32 tags and an LSU latency of 4 to 30 cycles the port runs at one row a
+cycle.
+
+A fault marks its row. When every response of an op has arrived, the op reports memory done with
+its lowest faulting row as the restart row. From the first fault response the sequencer stops
+issuing (fault freeze). Ops that issued complete. Once no issued memory op is outstanding, the
+unit pulses the trap with the oldest faulted op and sets RESTART and FAULT_INFO from it. Only a
+flush that arrives after the trap pulse lifts the freeze. An earlier or same-cycle flush empties
+the queue but leaves the freeze and the pending trap.
+
+Storage and reset
+-----------------
+
+- mxu_trf splits each 512-bit row into 16 chunks of 32 bits. Bank b holds chunk (b - r) mod 16 of
+  row r of every input tile, at address (tile, row). A row write and a K-slice read of all rows
+  each touch every bank once, through a rotator. Each bank is a 1R1W RAM of 128 x 32 bits, kept
+  twice (one copy per read port, both written by loads).
+- mxu_res keeps the four C tiles in flops, with the drain and zero ports, a row read port and a
+  separate row write port for load data.
+- The store buffer in mxu_ldst holds 16 rows of 64 bytes, written by row (C) or by 32-bit column
+  (input tiles) and read by row.
+- Reset clears control state only. Tile contents are undefined after reset.

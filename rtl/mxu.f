@@ -1,0 +1,8 @@
+-f rtl/mxu_common.f
+-f rtl/mxu_seq.f
+-f rtl/mxu_trf.f
+-f rtl/mxu_ldst.f
+-f rtl/mxu_dp.f
+-f rtl/mxu_res.f
+-f rtl/mxu_csr.f
+rtl/mxu_top.sv

@@ -1,0 +1,1 @@
+rtl/mxu_ldst.sv
