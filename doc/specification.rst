@@ -8,8 +8,8 @@ in-order queue, and a scoreboard issues each one into fixed slots. Memory traffi
 a tagged, out-of-order port to the core's load-store unit (LSU). One clock (400 MHz target) and
 one synchronous active-low reset cover the whole block.
 
-The ports, micro-op encoding, reports and registers are given in the interface specification
-(doc/interface.rst). This note covers the inside of the block.
+The ports, micro-op encoding, arithmetic, reports and registers are given in the Abiul-MXU interface
+document. This note covers the inside of the block.
 
 Block diagram
 -------------
@@ -177,16 +177,8 @@ below the window LSB (2^-45 for E4M3, 2^-59 for E5M2), and only lower C bits bec
 because a nonzero S is at least one window LSB. When S is exactly zero, a finite C is returned
 unchanged. When C dominates, S becomes sticky. Subnormal inputs and outputs are kept.
 
-- Any NaN input, an invalid product, opposite infinities among the products and C, or a NaN in C
-  gives the canonical NaN 0x7FC00000.
-- Invalid is set by infinity times zero, by opposite infinities and by a signalling NaN in C. It
-  is not set by FP8 NaN inputs or by a quiet NaN in C.
-- Overflow after rounding gives infinity of the sum's sign and sets overflow and inexact.
-- A result that differs from the exact sum sets inexact.
-- An exact zero is -0 only when every product is -0 and C is -0, otherwise +0.
-
-E4M3 has no infinity, and S.1111.111 is its NaN. E5M2 uses S.11111.00 for infinity and
-S.11111.xx for NaN.
+Special values, flags and the sign of an exact zero follow the Arithmetic section of the Abiul-MXU
+interface document.
 
 Accumulator chains
 ------------------
