@@ -1,1 +1,2 @@
+rtl/mxu_trf_rot.sv
 rtl/mxu_trf.sv

@@ -1,0 +1,1 @@
+dv/unit/trf/tb_trf.sv
