@@ -1,1 +1,2 @@
+rtl/mxu_seq_queue.sv
 rtl/mxu_seq.sv
