@@ -174,8 +174,8 @@ product, -infinity product and every product -0.
 
 mxu_res computes RNE(C + S) exactly, where S is the window sum. C stays exact down to 27 bits
 below the window LSB (2^-45 for E4M3, 2^-59 for E5M2), and only lower C bits become sticky,
-because a nonzero S is at least one window LSB. When S is exactly zero, a finite C is returned
-unchanged. When C dominates, S becomes sticky. Subnormal inputs and outputs are kept.
+because a nonzero S is at least one window LSB. When S is exactly zero, a finite nonzero C is
+returned unchanged. When C dominates, S becomes sticky. Subnormal inputs and outputs are kept.
 
 Special values, flags and the sign of an exact zero follow the Arithmetic section of the Abiul-MXU
 interface document.
