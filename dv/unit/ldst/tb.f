@@ -1,0 +1,1 @@
+dv/unit/ldst/tb_ldst.sv
