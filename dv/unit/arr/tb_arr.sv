@@ -1,0 +1,541 @@
+module tb_arr;
+  import mxu_pkg::*;
+  import mxu_dp_pkg::*;
+  import mxu_dp_model_pkg::*;
+
+  localparam int K_BYTES = STEPS * LANES;
+  localparam int SLICE_BITS = LANES * 8;
+  localparam int N_RANDOM_OPS = 240;
+  localparam int DRAIN_CYCLES = 24;
+
+  typedef enum int {
+    DATA_RANDOM,
+    DATA_SPARSE,
+    DATA_EXTREME,
+    DATA_MIN,
+    DATA_ZERO,
+    DATA_ZERO_FIRST,
+    DATA_FP_FINITE,
+    DATA_FP_SPECIAL
+  } data_e;
+
+  // One cycle of the tile file output
+  typedef struct packed {
+    arr_ctl_t ctl;
+    logic [ROWS-1:0][SLICE_BITS-1:0] a_slice;
+    logic [ROWS-1:0][SLICE_BITS-1:0] b_slice;
+  } beat_t;
+
+  class arr_check;
+    int cycle;
+    int op;
+    fmt_e fmt;
+    win_t acc[ROWS][COLS];
+    fp_side_t side[ROWS][COLS];
+  endclass
+
+  logic clk;
+  logic rst_n;
+  int cycle;
+
+  beat_t beat;
+  arr_ctl_t unpk_ctl;
+  a_opnd_t [ROWS-1:0] a_opnd;
+  b_opnd_t [COLS-1:0] b_opnd;
+  pe_out_t [ROWS-1:0][COLS-1:0] pe_gated;
+  pe_out_t [ROWS-1:0][COLS-1:0] pe_free;
+
+  // DESIGN
+  mxu_unpk #(
+      .ROWS (ROWS),
+      .COLS (COLS),
+      .LANES(LANES)
+  ) u_unpk (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_arr_ctl(beat.ctl),
+      .i_a_slice(beat.a_slice),
+      .i_b_slice(beat.b_slice),
+      .o_arr_ctl(unpk_ctl),
+      .o_a_opnd (a_opnd),
+      .o_b_opnd (b_opnd)
+  );
+
+  mxu_arr #(
+      .ROWS (ROWS),
+      .COLS (COLS),
+      .LANES(LANES)
+  ) u_arr_gated (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_gate_en(1'b1),
+      .i_arr_ctl(unpk_ctl),
+      .i_a_opnd (a_opnd),
+      .i_b_opnd (b_opnd),
+      .o_pe     (pe_gated)
+  );
+
+  mxu_arr #(
+      .ROWS (ROWS),
+      .COLS (COLS),
+      .LANES(LANES)
+  ) u_arr_free (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_gate_en(1'b0),
+      .i_arr_ctl(unpk_ctl),
+      .i_a_opnd (a_opnd),
+      .i_b_opnd (b_opnd),
+      .o_pe     (pe_free)
+  );
+
+  // Unpacked copies keep the checker loops cheap to simulate.
+  pe_out_t gated_cell[ROWS][COLS];
+  pe_out_t free_cell [ROWS][COLS];
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_copy_row
+    for (genvar col = 0; col < COLS; col++) begin : g_copy_col
+      assign gated_cell[row][col] = pe_gated[row][col];
+      assign free_cell[row][col]  = pe_free[row][col];
+    end
+  end
+
+  // CLOCK AND WATCHDOG
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > 20000) begin
+      $display("RESULT: FAIL tb_arr watchdog at cycle %0d", cycle);
+      $fatal(1, "tb_arr failed");
+    end
+  end
+
+  function automatic void fail(string reason);
+    $display("RESULT: FAIL tb_arr %s at cycle %0d", reason, cycle);
+    $fatal(1, "tb_arr failed");
+  endfunction
+
+  // STIMULUS
+  // Kept in a class, whose methods are compiled once rather than expanded at every call.
+  class arr_stimulus;
+    beat_t script[$];
+    arr_check checks[$];
+    win_t acc_model[ROWS][COLS];
+    fp_side_t side_model[ROWS][COLS];
+    bit prev_int;
+    fmt_e prev_fmt;
+    int op_count;
+    int chained_ops;
+    int store_slots;
+    int zero_first_ops;
+    int start_cycle;
+
+    function new(int first_cycle);
+      start_cycle = first_cycle;
+    endfunction
+
+    function automatic logic [7:0] pick_byte(data_e mode, fmt_e fmt);
+      logic [7:0] extremes[12] = '{
+          8'h00,
+          8'h01,
+          8'h7F,
+          8'h80,
+          8'h81,
+          8'hFF,
+          8'h08,
+          8'h88,
+          8'hF7,
+          8'h0F,
+          8'hF0,
+          8'h77
+      };
+      logic [7:0] x;
+      case (mode)
+        DATA_SPARSE: x = ($urandom_range(0, 9) == 0) ? 8'($urandom) : 8'h00;
+        DATA_EXTREME: x = extremes[$urandom_range(0, 11)];
+        DATA_MIN: x = 8'h80;
+        DATA_ZERO: x = 8'h00;
+        DATA_FP_FINITE: begin
+          do begin x = 8'($urandom);
+              end while (dp_model::fp8_decode(x, fmt).nan || dp_model::fp8_decode(x, fmt).infinity);
+        end
+        DATA_FP_SPECIAL: begin
+          case ($urandom_range(
+              0, 7
+          ))
+            0: x = (fmt == FMT_E5M2) ? 8'h7C : 8'h7E;  // +inf or +max
+            1: x = (fmt == FMT_E5M2) ? 8'hFC : 8'hFE;
+            2: x = 8'h80;  // -0
+            3: x = 8'h00;
+            4: x = (fmt == FMT_E5M2) ? 8'h7D : 8'h7F;  // NaN
+            default: x = 8'($urandom);
+          endcase
+        end
+        default: x = 8'($urandom);
+      endcase
+      return x;
+    endfunction
+
+    function automatic row_data_t make_row(data_e mode, fmt_e fmt);
+      row_data_t row;
+      for (int k = 0; k < ROW_BYTES; k++) begin
+        row[8*k+:8] = pick_byte(mode, fmt);
+      end
+      return row;
+    endfunction
+
+    // Append one op: the tile file beats, the model update and the check at t+18.
+    task automatic add_op(fmt_e fmt, bit a_signed, bit b_signed, bit chain_start, data_e a_mode,
+                          data_e b_mode);
+      row_data_t a_tile[ROWS];
+      row_data_t b_tile[COLS];
+      arr_check  check;
+      arr_ctl_t  ctl;
+
+      for (int row = 0; row < ROWS; row++) begin
+        a_tile[row] = make_row(a_mode == DATA_ZERO_FIRST ? DATA_RANDOM : a_mode, fmt);
+        if (a_mode == DATA_ZERO_FIRST) begin
+          a_tile[row][SLICE_BITS-1:0] = '0;
+        end
+      end
+      for (int col = 0; col < COLS; col++) begin
+        b_tile[col] = make_row(b_mode, fmt);
+      end
+
+      ctl = '0;
+      ctl.valid = 1'b1;
+      ctl.a_tile = in_tile_t'($urandom);
+      ctl.b_tile = in_tile_t'($urandom);
+      ctl.fmt = fmt;
+      ctl.a_signed = a_signed;
+      ctl.b_signed = b_signed;
+      ctl.chain_start = chain_start;
+      for (int step = 0; step < STEPS; step++) begin
+        beat_t next;
+        next.ctl = ctl;
+        next.ctl.step = step_t'(step);
+        for (int row = 0; row < ROWS; row++) begin
+          next.a_slice[row] = a_tile[row][SLICE_BITS*step+:SLICE_BITS];
+          next.b_slice[row] = b_tile[row][SLICE_BITS*step+:SLICE_BITS];
+        end
+        script.push_back(next);
+      end
+
+      check = new();
+      check.cycle = start_cycle + script.size() - STEPS + 17;
+      check.op = op_count;
+      check.fmt = fmt;
+      for (int row = 0; row < ROWS; row++) begin
+        for (int col = 0; col < COLS; col++) begin
+          if (chain_start) acc_model[row][col] = '0;
+          acc_model[row][col] += dp_model::dot(
+              a_tile[row], b_tile[col], K_BYTES, fmt, a_signed, b_signed
+          );
+          if (fmt == FMT_E4M3 || fmt == FMT_E5M2) begin
+            side_model[row][col] = dp_model::side(a_tile[row], b_tile[col], K_BYTES, fmt);
+          end
+          check.acc[row][col]  = acc_model[row][col];
+          check.side[row][col] = side_model[row][col];
+        end
+      end
+      checks.push_back(check);
+
+      if (!chain_start) chained_ops++;
+      if (a_mode == DATA_ZERO_FIRST) zero_first_ops++;
+      prev_int = fmt inside {FMT_INT8, FMT_INT4};
+      prev_fmt = fmt;
+      op_count++;
+    endtask
+
+    task automatic add_idle(int cycles);
+      beat_t idle;
+      for (int i = 0; i < cycles; i++) begin
+        idle = beat_t'({
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom
+        });
+        idle.ctl = '0;
+        script.push_back(idle);
+      end
+      prev_int = 1'b0;
+    endtask
+
+    // A STORE of an input tile takes the A port for a whole slot.
+    task automatic add_store();
+      beat_t store;
+      for (int step = 0; step < STEPS; step++) begin
+        store = beat_t'({
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom,
+          $urandom
+        });
+        store.ctl.valid = 1'b1;
+        store.ctl.store = 1'b1;
+        store.ctl.step = step_t'(step);
+        store.ctl.chain_start = 1'b1;
+        script.push_back(store);
+      end
+      store_slots++;
+      prev_int = 1'b0;
+    endtask
+
+    function automatic fmt_e random_fmt();
+      return fmt_e'($urandom_range(0, 3));
+    endfunction
+
+    task automatic build_script();
+      // directed: Booth's most negative digit across all K, chained
+      add_op(FMT_INT8, 1'b1, 1'b1, 1'b1, DATA_MIN, DATA_MIN);
+      add_op(FMT_INT8, 1'b1, 1'b1, 1'b0, DATA_MIN, DATA_MIN);
+      add_op(FMT_INT8, 1'b1, 1'b1, 1'b0, DATA_MIN, DATA_MIN);
+
+      // directed: mixed-sign INT4 at the extremes, then a chain with a sign change
+      add_op(FMT_INT4, 1'b1, 1'b0, 1'b1, DATA_EXTREME, DATA_EXTREME);
+      add_op(FMT_INT4, 1'b0, 1'b1, 1'b0, DATA_EXTREME, DATA_EXTREME);
+      add_op(FMT_INT4, 1'b1, 1'b1, 1'b0, DATA_MIN, DATA_MIN);
+      add_op(FMT_INT4, 1'b0, 1'b0, 1'b0, DATA_EXTREME, DATA_EXTREME);
+      add_idle(3);
+
+      // directed: a zero first K-slice straight after a nonzero op, every format
+      for (int f = 0; f < 4; f++) begin
+        fmt_e fmt;
+        fmt = fmt_e'(f);
+        add_op(fmt, 1'b1, 1'b0, 1'b1, DATA_RANDOM, DATA_RANDOM);
+        add_op(fmt, 1'b0, 1'b1, 1'b1, DATA_ZERO_FIRST, DATA_RANDOM);
+        add_op(fmt, 1'b1, 1'b1, 1'b1, DATA_ZERO, DATA_RANDOM);
+      end
+
+      // random mix
+      for (int i = 0; i < N_RANDOM_OPS; i++) begin
+        fmt_e fmt;
+        bit chain_start;
+        data_e a_mode;
+        data_e b_mode;
+        int gap;
+
+        gap = $urandom_range(0, 19);
+        if (gap >= 17) begin
+          add_store();
+        end else if (gap >= 14) begin
+          add_idle($urandom_range(1, 4));
+        end
+
+        fmt = random_fmt();
+        if (prev_int && $urandom_range(0, 2) != 0) begin
+          fmt = prev_fmt;
+        end
+        chain_start = 1'b1;
+        if (prev_int && fmt == prev_fmt && $urandom_range(0, 1) == 1) begin
+          chain_start = 1'b0;
+        end
+
+        if (fmt == FMT_E4M3 || fmt == FMT_E5M2) begin
+          case ($urandom_range(
+              0, 5
+          ))
+            0: begin
+              a_mode = DATA_FP_SPECIAL;
+              b_mode = DATA_FP_FINITE;
+            end
+            1: begin
+              a_mode = DATA_FP_FINITE;
+              b_mode = DATA_FP_SPECIAL;
+            end
+            2: begin
+              a_mode = DATA_SPARSE;
+              b_mode = DATA_FP_FINITE;
+            end
+            3: begin
+              a_mode = DATA_ZERO_FIRST;
+              b_mode = DATA_FP_FINITE;
+            end
+            default: begin
+              a_mode = DATA_FP_FINITE;
+              b_mode = DATA_FP_FINITE;
+            end
+          endcase
+        end else begin
+          a_mode = data_e'($urandom_range(0, 5));
+          b_mode = ($urandom_range(0, 3) == 0) ? DATA_SPARSE : data_e'($urandom_range(0, 3));
+        end
+        add_op(fmt, 1'($urandom), 1'($urandom), chain_start, a_mode, b_mode);
+      end
+      add_idle(DRAIN_CYCLES);
+    endtask
+
+  endclass
+
+  arr_stimulus stim;
+  arr_check checks[$];
+  int checks_done;
+  bit fp_seen;  // side data is defined once an FP op has loaded it
+
+  // CHECKS
+  task automatic check_slot(arr_check check);
+    for (int row = 0; row < ROWS; row++) begin
+      for (int col = 0; col < COLS; col++) begin
+        win_t pair;
+        pair = win_t'(gated_cell[row][col].sum + gated_cell[row][col].carry);
+        if (check.fmt inside {FMT_INT8, FMT_INT4}) begin
+          if (pair[WORD_W-1:0] !== check.acc[row][col][WORD_W-1:0]) begin
+            fail($sformatf(
+                 "op %0d %s PE(%0d,%0d) sum %h expected %h",
+                 check.op,
+                 check.fmt.name(),
+                 row,
+                 col,
+                 pair[WORD_W-1:0],
+                 check.acc[row][col][WORD_W-1:0]
+                 ));
+          end
+        end else begin
+          if (pair !== check.acc[row][col]) begin
+            fail($sformatf(
+                 "op %0d %s PE(%0d,%0d) window %h expected %h",
+                 check.op,
+                 check.fmt.name(),
+                 row,
+                 col,
+                 pair,
+                 check.acc[row][col]
+                 ));
+          end
+          if (gated_cell[row][col].side !== check.side[row][col]) begin
+            fail($sformatf(
+                 "op %0d %s PE(%0d,%0d) side %h expected %h",
+                 check.op,
+                 check.fmt.name(),
+                 row,
+                 col,
+                 gated_cell[row][col].side,
+                 check.side[row][col]
+                 ));
+          end
+        end
+      end
+    end
+    checks_done++;
+    if (check.fmt inside {FMT_E4M3, FMT_E5M2}) fp_seen = 1'b1;
+  endtask
+
+  // Gating must never change what the array holds, in any cycle.
+  task automatic check_gating();
+    for (int row = 0; row < ROWS; row++) begin
+      for (int col = 0; col < COLS; col++) begin
+        win_t gated;
+        win_t free;
+        gated = win_t'(gated_cell[row][col].sum + gated_cell[row][col].carry);
+        free  = win_t'(free_cell[row][col].sum + free_cell[row][col].carry);
+        if (gated !== free || (fp_seen && gated_cell[row][col].side !== free_cell[row][col].side))
+        begin
+          fail($sformatf("gated and free arrays differ at PE(%0d,%0d)", row, col));
+        end
+      end
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    cycle = 0;
+    rst_n = 1'b0;
+    beat  = '0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    stim = new(cycle);
+    stim.build_script();
+    checks = stim.checks;
+
+    foreach (stim.script[i]) begin
+      if (cycle != stim.start_cycle + i) fail("script out of step");
+      if (checks.size() > 0 && checks[0].cycle == cycle) begin
+        check_slot(checks.pop_front());
+      end
+      if (checks_done > 0) check_gating();
+      beat = stim.script[i];
+      @(negedge clk);
+    end
+
+    if (checks.size() != 0) fail($sformatf("%0d checks never ran", checks.size()));
+    if (checks_done != stim.op_count || stim.chained_ops == 0 || stim.store_slots == 0 ||
+        stim.zero_first_ops < 4) begin
+      fail($sformatf(
+           "coverage: %0d checks, %0d chained, %0d stores, %0d zero first",
+           checks_done,
+           stim.chained_ops,
+           stim.store_slots,
+           stim.zero_first_ops
+           ));
+    end
+    $display("%0d ops checked, %0d chained, %0d store slots, %0d zero first K-slices", checks_done,
+             stim.chained_ops, stim.store_slots, stim.zero_first_ops);
+    $display("RESULT: PASS tb_arr");
+    $finish;
+  end
+
+endmodule
