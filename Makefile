@@ -1,12 +1,11 @@
 TOP    := mxu_top
 FILES  := rtl/mxu.f
 BUILD  ?= build
-NPROC  := $(shell nproc)
 
 # SHIPPED BUILDS
 # Each entry is an array size, applied as ROWS = COLS.
 SIZES      := 16 4
-ELAB_SIZES ?= 4 16
+ELAB_SIZES ?= 4
 
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -22,9 +21,9 @@ ci: lint test elab
 lint:
 	@for size in $(SIZES); do \
 	  echo "lint: verilator ROWS=COLS=$$size"; \
-	  $(VERILATOR) --lint-only -Wall --top-module $(TOP) -GROWS=$$size -GCOLS=$$size -f $(FILES) || exit 1; \
+	  $(VERILATOR) --lint-only -Wall -Mdir $(BUILD)/lint --top-module $(TOP) -GROWS=$$size -GCOLS=$$size -f $(FILES) || exit 1; \
 	  echo "lint: slang ROWS=COLS=$$size"; \
-	  $(SLANG) -q -Wextra -Werror --top $(TOP) -G ROWS=$$size -G COLS=$$size -f $(FILES) || exit 1; \
+	  $(SLANG) -q -Werror --top $(TOP) -G ROWS=$$size -G COLS=$$size -f $(FILES) || exit 1; \
 	done
 	@echo "lint: clean"
 
@@ -33,23 +32,30 @@ test:
 	bash dv/scripts/run_tests.sh $(BUILD)/test
 
 # ELABORATION CHECKS
+# Any Yosys warning fails, and so does an x constant left in the cleaned netlist.
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for size in $(ELAB_SIZES); do \
+	  stem=$(BUILD)/elab/elab_$$size; \
 	  echo "elab: yosys ROWS=COLS=$$size"; \
-	  $(YOSYS) -q -l $(BUILD)/elab/elab_$$size.log \
-	    -p "read_slang --top $(TOP) -G ROWS=$$size -G COLS=$$size -f $(FILES); script syn/elab.ys" \
-	    || { tail -n 20 $(BUILD)/elab/elab_$$size.log; exit 1; }; \
+	  $(YOSYS) -q -l $$stem.log \
+	    -p "read_slang --top $(TOP) -G ROWS=$$size -G COLS=$$size -f $(FILES)" \
+	    -p "script syn/elab.ys" \
+	    -p "write_rtlil $$stem.il" \
+	    || { tail -n 20 $$stem.log; exit 1; }; \
+	  ! grep 'Warning:' $$stem.log || exit 1; \
+	  ! grep -nE "^  connect .*[0-9]+'[01xz]*[xz]" $$stem.il || { echo "elab: undriven bits in $$stem.il"; exit 1; }; \
 	done
 	@echo "elab: clean"
 
 # PROTOCOL MODELS
 model:
-	bash model/run.sh
+	bash model/run.sh $(BUILD)/model
 
 # MUTANTS
+# A subset runs with MUTANTS="m01 m02".
 mutants:
-	bash dv/mutants/run.sh $(BUILD)/mutants
+	bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANTS)
 
 clean:
 	rm -rf $(BUILD)

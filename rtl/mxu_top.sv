@@ -1,11 +1,14 @@
 // Matrix unit top level: sequencer, tile file, load-store path, array and result stage.
 module mxu_top
   import mxu_pkg::*;
+// The size parameters take their defaults from package constants of the same name.
+/* verilator lint_off VARHIDDEN */
 #(
     parameter int ROWS  = mxu_pkg::ROWS,
     parameter int COLS  = mxu_pkg::COLS,
     parameter int LANES = mxu_pkg::LANES
 ) (
+    /* verilator lint_on VARHIDDEN */
     input logic i_clk,
     input logic i_rst_n,
 

@@ -1,0 +1,139 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+out=${1:?build folder}
+shift
+jobs=${JOBS:-$(nproc)}
+limit=${TEST_TIMEOUT:-300}
+known_list=dv/tests/known_issues.txt
+top_list=dv/tests/tests.list
+
+# A closing line can also come through the message of $fatal.
+result_line='(^|: )RESULT: (PASS|FAIL)'
+export out jobs limit result_line
+mkdir -p "$out/logs" "$out/status"
+rm -f "$out"/status/*
+: >"$out/builds.txt"
+: >"$out/runs.txt"
+
+# TEST TABLE
+# builds.txt: build top file-lists...  runs.txt: test build seed plusargs...
+for dir in dv/unit/*/; do
+  [[ -d $dir ]] || continue
+  unit=$(basename "$dir")
+  # A part of a unit (res_lane) takes the list of its unit (res).
+  lists="-f rtl/mxu_common.f"
+  part=$unit
+  while [[ ! -f rtl/mxu_$part.f && $part == *_* ]]; do
+    part=${part%_*}
+  done
+  [[ -f rtl/mxu_$part.f ]] && lists+=" -f rtl/mxu_$part.f"
+  bench=${dir}tb_$unit.sv
+  grep -qs "$bench" "${dir}tb.f" && bench=
+  echo "unit_$unit tb_$unit $lists -f ${dir}tb.f $bench" >>"$out/builds.txt"
+  echo "tb_$unit unit_$unit 1" >>"$out/runs.txt"
+done
+
+if [[ -f dv/tb/tb_top.sv ]]; then
+  echo "top tb_top -f rtl/mxu.f -f dv/tb/tb.f" >>"$out/builds.txt"
+  [[ -f $top_list ]] || { echo "missing $top_list"; exit 1; }
+  grep -vE '^\s*(#|$)' "$top_list" | while read -r test seed plusargs; do
+    echo "$test.$seed top $seed +TEST=$test +SEED=$seed $plusargs" >>"$out/runs.txt"
+  done
+else
+  echo "top_level - 1" >>"$out/runs.txt"
+fi
+
+if (($# > 0)); then
+  awk 'NR == FNR {want[$1]; next} $1 in want' <(printf '%s\n' "$@") "$out/runs.txt" >"$out/runs.sel"
+  awk 'NR == FNR {want[$2]; next} $1 in want' "$out/runs.sel" "$out/builds.txt" >"$out/builds.sel"
+  mv "$out/runs.sel" "$out/runs.txt"
+  mv "$out/builds.sel" "$out/builds.txt"
+fi
+[[ -s $out/runs.txt ]] || { echo "no tests selected"; exit 1; }
+[[ $(awk '{print $1}' "$out/runs.txt" | sort | uniq -d) == "" ]] || { echo "duplicate test names"; exit 1; }
+
+# BUILD
+build_one() {
+  local name=$1 top=$2
+  shift 2
+  local missing
+  for list in $(printf '%s\n' "$@" | grep '\.f$'); do
+    [[ -f $list ]] || missing+=" $list"
+  done
+  if [[ -n ${missing:-} ]]; then
+    echo "missing$missing" >"$out/logs/build_$name.log"
+    echo 1 >"$out/status/build_$name"
+    return 0
+  fi
+  local rc=0 start=$SECONDS
+  verilator --binary --timing --assert -Wno-fatal -O2 --top-module "$top" "$@" \
+    -Mdir "$out/$name" >"$out/logs/build_$name.log" 2>&1 || rc=$?
+  echo "$rc" >"$out/status/build_$name"
+  echo "built $name in $((SECONDS - start)) s, exit $rc"
+}
+export -f build_one
+
+# Every build joins one make jobserver, so the C++ compiles of all builds together
+# stay within the job count and the memory of the machine.
+awk '{ names = names " " $1; rules = rules $1 ":\n\t+@bash -c '"'"'build_one " $0 "'"'"'\n" }
+  END { printf "all:%s\n%s", names, rules }' "$out/builds.txt" >"$out/builds.mk"
+make -s -k -j "$jobs" -f "$out/builds.mk" || true
+
+# RUN
+run_one() {
+  local test=$1 build=$2 seed=$3
+  shift 3
+  local log=$out/logs/$test.log status=$out/status/$test
+  if [[ $build == - ]]; then
+    echo "FAIL no testbench dv/tb/tb_top.sv" >"$status"
+    return 0
+  fi
+  if [[ $(cat "$out/status/build_$build" 2>/dev/null) != 0 ]]; then
+    echo "BUILD $(grep -m 1 -E '%Error|missing' "$out/logs/build_$build.log" 2>/dev/null)" >"$status"
+    return 0
+  fi
+  local top
+  top=$(awk -v b="$build" '$1 == b {print $2}' "$out/builds.txt")
+  local rc=0 start=$SECONDS
+  timeout "$limit" "$out/$build/V$top" +verilator+rand+reset+2 "+verilator+seed+$seed" "$@" \
+    >"$log" 2>&1 </dev/null || rc=$?
+  local results
+  results=$(grep -cE "$result_line" "$log" || true)
+  if ((rc == 124)); then
+    echo "TIMEOUT after ${limit} s" >"$status"
+  elif ((results != 1)); then
+    echo "FAIL $results RESULT lines, exit $rc" >"$status"
+  elif ((rc == 0)) && grep -qE '(^|: )RESULT: PASS' "$log"; then
+    echo "PASS $((SECONDS - start)) s" >"$status"
+  else
+    echo "FAIL exit $rc, $(grep -E "$result_line" "$log")" >"$status"
+  fi
+}
+export -f run_one
+xargs -d '\n' -n 1 -P "$jobs" bash -c 'run_one $1' _ <"$out/runs.txt"
+
+# REPORT
+passed=0
+failed=0
+waived=0
+while read -r test build _; do
+  verdict=$(cat "$out/status/$test" 2>/dev/null || echo "FAIL no verdict")
+  reason=$(awk -v t="$test" '$1 == t || index(t, $1 ".") == 1 {$1 = ""; print substr($0, 2); exit}' "$known_list" 2>/dev/null || true)
+  log=$out/logs/$test.log
+  [[ $verdict == BUILD* ]] && log=$out/logs/build_$build.log
+  if [[ $verdict == PASS* ]]; then
+    passed=$((passed + 1))
+    echo "PASS   $test (${verdict#PASS })${reason:+, listed as a known issue}"
+  elif [[ -n $reason ]]; then
+    waived=$((waived + 1))
+    echo "KNOWN  $test: $verdict (known issue: $reason)"
+  else
+    failed=$((failed + 1))
+    echo "FAIL   $test: $verdict (log $log)"
+  fi
+done <"$out/runs.txt"
+
+echo "$waived known-issue failures"
+echo "$passed passed, $failed failed"
+((failed == 0))
