@@ -1,1 +1,3 @@
+rtl/mxu_res_lane.sv
+rtl/mxu_res_ctile.sv
 rtl/mxu_res.sv

@@ -1,0 +1,1 @@
+dv/unit/res/tb_res.sv

@@ -1,0 +1,1 @@
+dv/unit/res_lane/tb_res_lane.sv
