@@ -23,22 +23,6 @@ module mxu_csr
     output logic       o_gate_en
 );
 
-  localparam int FFLAGS_W = 3;
-
-  // FIELD POSITIONS
-  localparam int ID_VERSION_LSB = 0;
-  localparam int ID_ROWS_LSB = 8;
-  localparam int ID_COLS_LSB = 16;
-  localparam int ID_LANES_LSB = 24;
-  localparam int FAULT_ID_LSB = 0;
-  localparam int FAULT_TILE_LSB = 8;
-  localparam int FAULT_WRITE_BIT = 12;
-  localparam int FAULT_VALID_BIT = 13;
-  localparam int FAULT_CAUSE_LSB = 16;
-  localparam int STATUS_COUNT_LSB = 0;
-  localparam int STATUS_BUSY_BIT = 4;
-  localparam int STATUS_FREEZE_BIT = 5;
-
   localparam csr_data_t ID_VALUE = (csr_data_t'(ID_VERSION) << ID_VERSION_LSB) |
       (csr_data_t'(ROWS[7:0]) << ID_ROWS_LSB) | (csr_data_t'(COLS[7:0]) << ID_COLS_LSB) |
       (csr_data_t'(LANES[7:0]) << ID_LANES_LSB);

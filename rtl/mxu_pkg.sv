@@ -256,10 +256,24 @@ package mxu_pkg;
   localparam csr_addr_t CSR_FAULT_INFO = 12'h004;
   localparam csr_addr_t CSR_STATUS = 12'h005;
 
+  // CSR FIELDS
+  localparam int ID_VERSION_LSB = 0;
+  localparam int ID_ROWS_LSB = 8;
+  localparam int ID_COLS_LSB = 16;
+  localparam int ID_LANES_LSB = 24;
   localparam int CFG_GATE_BIT = 0;
   localparam int FFLAGS_NX_BIT = 0;
   localparam int FFLAGS_OF_BIT = 1;
   localparam int FFLAGS_NV_BIT = 2;
+  localparam int FFLAGS_W = 3;
+  localparam int FAULT_ID_LSB = 0;
+  localparam int FAULT_TILE_LSB = 8;
+  localparam int FAULT_WRITE_BIT = 12;
+  localparam int FAULT_VALID_BIT = 13;
+  localparam int FAULT_CAUSE_LSB = 16;
+  localparam int STATUS_COUNT_LSB = 0;
+  localparam int STATUS_BUSY_BIT = 4;
+  localparam int STATUS_FREEZE_BIT = 5;
 
   localparam logic [7:0] ID_VERSION = 8'h01;
 
