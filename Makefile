@@ -11,7 +11,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all ci lint test elab model mutants clean
+.PHONY: all ci lint test elab model mutants synth clean
 
 all: ci
 
@@ -56,6 +56,12 @@ model:
 # A subset runs with MUTANTS="m01 m02".
 mutants:
 	bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANTS)
+
+# SYNTHESIS AND TIMING
+# Full size, ASAP7 slow corner, before placement.
+SYNTH_JOBS ?= 4
+synth:
+	bash syn/synth/run.sh $(BUILD)/synth/run $(SYNTH_JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,69 @@
+set sdc_version 2.0
+
+# CLOCK
+# ASAP7 libraries count time in picoseconds and capacitance in femtofarads.
+set clock_period 2500
+create_clock -name core_clock -period $clock_period [get_ports i_clk]
+
+set data_inputs [all_inputs -no_clocks]
+
+# DRIVE AND LOAD
+# Every input is driven by a two-unit buffer, and every output drives four buffer inputs.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 3.898 [all_outputs]
+
+# UNIT PORTS
+# A unit built alone sees its neighbours' flops plus a long route, 20% of the cycle
+# each way. The block ports below override these values.
+set_input_delay -clock core_clock -max [expr {0.20 * $clock_period}] $data_inputs
+set_input_delay -clock core_clock -min 25 $data_inputs
+set_output_delay -clock core_clock -max [expr {0.20 * $clock_period}] [all_outputs]
+set_output_delay -clock core_clock -min 0 [all_outputs]
+
+# RESET
+# The reset comes from a synchronizer flop in the core and reaches the block edge late.
+set reset_port [get_ports -quiet i_rst_n]
+set_input_delay -clock core_clock -max [expr {0.30 * $clock_period}] $reset_port
+# The earliest it can change is the fast-corner clock-to-output of that flop.
+set_input_delay -clock core_clock -min 25 $reset_port
+
+# CORE ISSUE PORT
+# The core drives the micro-op and the flush from its commit flops across its own wiring.
+set issue_inputs [get_ports -quiet {i_uop_valid i_uop i_flush}]
+set_input_delay -clock core_clock -max [expr {0.30 * $clock_period}] $issue_inputs
+# Held at least for the fast-corner clock-to-output of the commit flops.
+set_input_delay -clock core_clock -min 25 $issue_inputs
+
+# The core folds ready into its issue select in the same cycle, so it needs half the cycle.
+set issue_ready [get_ports -quiet o_uop_ready]
+set_output_delay -clock core_clock -max [expr {0.50 * $clock_period}] $issue_ready
+# The core's issue flops take ready through their own select, which covers their hold time.
+set_output_delay -clock core_clock -min 0 $issue_ready
+
+# CORE REPORTS
+# Issued, done, trap, result and idle go straight into core flops after a long route.
+set report_outputs [get_ports -quiet {o_issued_valid o_issued_id o_done_valid o_done
+  o_trap_valid o_trap_id o_result_valid o_result o_idle}]
+set_output_delay -clock core_clock -max [expr {0.30 * $clock_period}] $report_outputs
+# The route to the core flops is longer than their hold time.
+set_output_delay -clock core_clock -min 0 $report_outputs
+
+# LSU REQUEST
+# The LSU arbitrates the request against the core's own traffic before its queue flops.
+set request_outputs [get_ports -quiet {o_mem_req_valid o_mem_req}]
+set_output_delay -clock core_clock -max [expr {0.40 * $clock_period}] $request_outputs
+# The arbiter in front of the LSU queue flops covers their hold time.
+set_output_delay -clock core_clock -min 0 $request_outputs
+
+# The LSU decides ready from its queue state in the same cycle, so it arrives at mid-cycle.
+set request_ready [get_ports -quiet i_mem_req_ready]
+set_input_delay -clock core_clock -max [expr {0.50 * $clock_period}] $request_ready
+# Its earliest change is the fast-corner clock-to-output of the LSU queue flops.
+set_input_delay -clock core_clock -min 25 $request_ready
+
+# LSU RESPONSE AND IDLE
+# The response and idle leave LSU flops through its data return mux.
+set response_inputs [get_ports -quiet {i_mem_rsp_valid i_mem_rsp i_mem_idle}]
+set_input_delay -clock core_clock -max [expr {0.30 * $clock_period}] $response_inputs
+# Held at least for the fast-corner clock-to-output of the LSU return flops.
+set_input_delay -clock core_clock -min 25 $response_inputs

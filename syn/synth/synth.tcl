@@ -1,0 +1,97 @@
+yosys -import
+
+# SETTINGS
+# SYN_TOP is the module to map, SYN_BLACKBOXES the modules mapped in their own runs,
+# SYN_KEEP the modules kept as one shared level inside this run.
+set top $::env(SYN_TOP)
+set out $::env(SYN_OUT)
+set blackboxes [expr {[info exists ::env(SYN_BLACKBOXES)] ? $::env(SYN_BLACKBOXES) : ""}]
+set keep [expr {[info exists ::env(SYN_KEEP)] ? $::env(SYN_KEEP) : ""}]
+set libs $::env(SYN_LIBS)
+set macro_libs $::env(SYN_MACRO_LIBS)
+set platform $::env(FLOW_HOME)/platforms/asap7
+set clock_period 2500
+set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+set lib_args {}
+foreach lib [concat $libs $macro_libs] {
+  lappend lib_args -liberty $lib
+}
+set dont_use_args {}
+foreach cell $dont_use {
+  lappend dont_use_args -dont_use $cell
+}
+
+# LIBRARY CELLS AS BLACKBOXES
+read_liberty -overwrite -setattr liberty_cell -lib {*}[concat $libs $macro_libs]
+
+# ELABORATION
+set slang_args [list -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions \
+  --top $top -f syn/synth/mxu_syn.f]
+foreach module $blackboxes {
+  lappend slang_args --blackboxed-module $module
+}
+read_slang {*}$slang_args
+setattr -unset init
+hierarchy -check -top $top
+opt_clean -purge
+
+# COARSE SYNTHESIS
+# The kept modules are the only hierarchy left under the top, and each takes its
+# plain name so that the runs can be stitched into one netlist.
+synth -run :fine
+foreach module $keep {
+  set found [tee -q -s result.string select -list-mod "$module\$*"]
+  foreach name [split [string trim $found] "\n"] {
+    if {$name eq ""} {
+      continue
+    }
+    setattr -mod -set keep_hierarchy 1 $name
+    yosys rename $name $module
+    chtype -map $name $module
+  }
+}
+set flow_args [list -noabc -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v]
+synth -flatten -top $top -run coarse:fine {*}$flow_args
+synth -top $top -run fine: {*}$flow_args
+chformal -remove
+delete t:\$print
+yosys rename -wire -suffix _reg t:*DFF*
+opt -purge
+
+# CELL MAPPING
+# The adder map is left out, as in the platform flow, so adders reach abc as
+# parallel-prefix logic.
+techmap -map $platform/yoSys/cells_latch_R.v
+dfflibmap {*}$lib_args {*}$dont_use_args
+opt
+setundef -zero
+
+set constr [open $out.abc.constr w]
+puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constr "set_load 3.898"
+close $constr
+abc -script $::env(FLOW_HOME)/scripts/abc_speed.script {*}$lib_args {*}$dont_use_args \
+  -constr $out.abc.constr -D $clock_period
+
+splitnets
+opt_clean -purge
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+if {$top eq "mxu_top"} {
+  insbuf -buf BUFx2_ASAP7_75t_R A Y
+}
+
+# REPORTS AND NETLIST
+tee -o $out.stat.txt stat -top $top {*}$lib_args
+check -assert -mapped
+write_verilog -noexpr -nohex -nodec -noattr $out.v
+
+# The black boxes were mapped with these parameters in their own runs, and the timer
+# reads no parameter overrides, so they are dropped from the instances.
+set netlist [open $out.v]
+set text [read $netlist]
+close $netlist
+regsub -all {#\(\s*(\.\w+\([^()]*\),?\s*)+\)\s*} $text {} text
+set netlist [open $out.v w]
+puts -nonewline $netlist $text
+close $netlist
