@@ -177,9 +177,6 @@ FP8 special values and flags, per output element:
    * - C infinite, the products finite
      - C
      - none
-   * - finite, the rounded magnitude is 2^128 or more
-     - infinity of the sum's sign
-     - overflow and inexact
    * - finite, the result differs from the exact sum
      - RNE(C + sum)
      - inexact
@@ -187,7 +184,10 @@ FP8 special values and flags, per output element:
      - -0 only when every product is -0 and C is -0, otherwise +0
      - none
 
-A product is -0 when it is zero and the signs of its operands differ. The flags are sticky bits of
+A product is -0 when it is zero and the signs of its operands differ. A NaN times an infinity is a
+NaN product, not an infinite one. Overflow cannot occur with a finite C, because the largest sum of 64
+FP8 products is below 2^38, far less than half a unit in the last place of any FP32 value near the
+overflow threshold. The OF bit is kept for the register layout and is never set. The flags are sticky bits of
 FFLAGS, the OR over every output element of every FP op. INT ops set no flag. Tile operations never
 trap.
 

@@ -83,10 +83,13 @@ format uses the same slots.
    * - t+2 .. t+17
      - mxu_arr performs step s, and the accumulators load at the end of the cycle
    * - t+18
-     - mxu_seq drives ``drain`` and mxu_res captures every carry-save pair, its FP side data
-       and the C tile
+     - mxu_seq drives ``drain``. Rows 0..7 enter the result lanes straight from the accumulators
+       and the C tile, and mxu_res holds rows 8..15 for one cycle
+   * - t+18 .. t+20
+     - rows 0..7: C placement and the single carry-propagate add, FP normalize and round,
+       write-back at the end of t+20
    * - t+19 .. t+21
-     - carry-propagate add, FP normalize and round, write-back of the C tile by the end of t+21
+     - rows 8..15 through the same lanes, write-back at the end of t+21
    * - t+22
      - every row of C and the flags are visible to a STORE, READC or CSRR
 
@@ -116,7 +119,8 @@ A signal "in cycle x" is high during cycle x and is taken at the clock edge that
 - ``drain`` (mxu_seq to mxu_res): in t+18 of every MMA that is not continued by a chained op.
   mxu_res reads the C tile as it stands in t+18 (every write that landed by the end of t+17),
   writes the result back by the end of t+21, and raises ``fflags_set`` for the op's FP flags no
-  later than t+21.
+  later than t+21. Each result lane is three stages deep and serves rows r and r+8 in
+  consecutive cycles, so 8 x COLS lanes cover the tile.
 - ``crow_rd`` (mxu_seq to mxu_res): a row read in cycle x sees every write that landed by the end
   of x-1. ``crow_rd_data`` is registered and comes out in x+1.
 - ``czero`` in cycle x clears the tile at the end of x. ``crow_wr`` in cycle x writes the row at

@@ -1,0 +1,200 @@
+Abiul-MXU verification plan
+===========================
+
+We check the unit at its ports against a transaction-level reference model, written from the
+interface specification without reference to the RTL. The top-level testbench is class-based
+SystemVerilog run in Verilator, with no UVM. Expected values come only from the model or from the
+rules of the interface specification. Unit testbenches exist for the hardest units and are
+described with those units.
+
+Testbench
+---------
+
+``tb_top`` holds the clock, the reset, the full-size ``mxu_top`` and an interface whose clocking
+block samples every output just before the clock edge and drives every input one time unit after
+it. One loop in ``mxu_tb_env`` runs once a cycle: it reads the outputs of the cycle that just
+ended, hands them to the models in a fixed order (LSU responses, done reports, issue, LSU request,
+results, the issue handshake, flush, trap) and then plans the inputs of the next cycle. Tests run
+as a second thread that pushes micro-ops and waits on the loop.
+
+- The core model offers micro-ops in program order with random gaps, holds ``i_uop_valid`` until
+  the op is taken, and gives every sent op a fresh id. It keeps each op until it is reported
+  issued, and each LOAD and STORE until its done report. After a trap it flushes one to four
+  cycles later, re-sends the faulted LOADs and STOREs oldest first with ``row`` set to their
+  restart row, and then every op that was sent and not issued. A flush at any other time re-sends
+  the discarded ops in the same way. Random flushes can be enabled per test.
+- The LSU model keeps a byte memory, takes requests under a random ready, and answers each after a
+  random latency (uniform 4 to 30 cycles by default), picking a random response among those that
+  are due, so responses are reordered. Writes land in request order when they are taken, and a
+  faulted write lands nowhere. Faults come from a per-address list (one access each, with an
+  optional latency) or at a random rate. ``i_mem_idle`` is high when no request is held.
+  Responses to requests taken before a reset are still sent, as a real LSU would, and the unit
+  must drop them.
+- The scoreboard feeds the reference model every issue and done report in the order the unit
+  shows them. It matches every LSU request to the oldest issued LOAD or STORE whose next row has
+  that address, and from the responses it computes the fault, restart row and cause that the done
+  report must carry. Results are due exactly one cycle after the issue of their READC or CSRR and
+  are compared on the bytes the model knows. At the end of each test every tile is stored to
+  memory and FFLAGS is read, and every memory row written by the test or the unit is compared
+  with the model.
+
+Checks made in every test
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule of the interface specification
+   * - each issue names the oldest accepted op that has not issued, and a flushed op never issues
+     - in-order issue, flush
+   * - every READC and CSRR result arrives in t+1 with its id and the model's data
+     - issue and completion
+   * - READC or STORE of a C issues no earlier than t+22 of an older MMA on it
+     - issue and completion
+   * - MMAs issue at least 16 cycles apart
+     - issue and completion
+   * - a LOAD issues with no older STORE incomplete, a STORE with no older LOAD or STORE incomplete
+     - memory order
+   * - CSRR and CSRW issue with no older memory op incomplete and no MMA before its t+21
+     - issue and completion
+   * - every LOAD and STORE sends rows start..15 in increasing order at base + r x stride, and
+       store data equals the model's tile row
+     - micro-ops, LSU contract
+   * - each done report follows its last response and carries the lowest faulting row and its cause
+     - faults, trap and replay
+   * - nothing issues later than one cycle after the first fault response until a flush that
+       follows the trap
+     - faults, trap and replay
+   * - the trap comes once, with no memory op outstanding, naming the oldest faulted op
+     - faults, trap and replay
+   * - ``o_idle`` is never high with an op queued or issuing, a memory op or MMA in flight, or a
+       trap pending, and it is high at the end
+     - ports
+   * - request held until taken, no tag reused while outstanding, at most 32 outstanding
+     - LSU contract
+   * - no ready, request or report during reset, and no request before ``i_mem_idle`` was seen
+     - reset
+
+Tests
+-----
+
+Every test runs with a fixed seed from the test list, a cycle watchdog, and registers started
+at random values (``+verilator+rand+reset+2``). Each prints one closing line,
+``RESULT: PASS <test>`` or ``RESULT: FAIL <test> <reason>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Covers
+   * - smoke_int8
+     - LOAD A, B and C0, one signed INT8 MMA, STORE C0
+     - the INT8 path from issue through load, multiply and store
+   * - rand_int8
+     - 300 random LOADs, INT8 MMAs and STOREs of C with random strides, 20% issue gaps, 70%
+       request ready, latency 4 to 30
+     - chaining, tile hazards and memory order under reordering and backpressure
+   * - rand_int
+     - 400 random ops: INT8 and INT4 in every sign combination, ZERO, READC, CSRR, LOAD and STORE
+       of all 12 tiles with random start rows, reserved ops
+     - save and restore of every tile, reserved encodings
+   * - reset_mid
+     - reset while requests are outstanding, a chain is in the array and a STORE is half sent,
+       with old responses still arriving; an op is offered in the first cycle after reset
+     - reset in mid-traffic, reset gated on ``i_mem_idle``
+   * - latency_22
+     - per format, an MMA followed at once and late by a STORE of its C and by a READC of row 15
+     - the 22-cycle latency (eager drain, design review DR-10)
+   * - busy_97
+     - 512 MMAs on preloaded tiles, 60% on the C of the previous op, random formats and signs
+     - the 97% array-busy target (slot-based C hazard, DR-02)
+   * - b2b_same_c
+     - 32 MMAs on one C covering every ordered format pair
+     - back-to-back issue exactly 16 cycles apart (DR-02)
+   * - dbuf_stream
+     - double-buffered loop, the next A tile is loaded while the array works on the current one
+     - MMAs passing incomplete loads (DR-05), figures for array busy and port bandwidth
+   * - load_bw
+     - 64 LOADs in a row, latency 4 to 30
+     - the 60 bytes per cycle load target
+   * - int_corners
+     - -128 x -128 across all K in INT8 and INT4 with every signedness, mixed-sign INT4, a format
+       switch INT8 to INT4 to INT8 in a chain, a zero first K-slice after a non-zero op in every
+       format with gating off and on, LOADs into a C tile under READC and STORE of the others
+     - Booth's most negative digit, chain format switch, DR-01, DR-03
+   * - fault_row15, fault_row0
+     - a LOAD faulting on row 15 or row 0 with a dependent MMA, a STORE and an unrelated LOAD
+       queued behind it, then RESTART, FAULT_INFO and STATUS read
+     - precise restart, replay from the restart row, dependent op held
+   * - fault_two
+     - two LOADs fault, the younger fault response arrives last
+     - one trap for the oldest, both replayed in order (DR-06)
+   * - fault_pass_readc
+     - a faulting LOAD, then READC C0, ZERO C0 and READC C0 that pass it
+     - ops that issued are not replayed, each result checked once (DR-07)
+   * - fault_restart_row
+     - LOAD faulting on row 15, with a STORE and a LOAD behind it
+     - unrelated memory ops start at row 0 after the trap, the replay at its restart row (DR-08)
+   * - flush_offer
+     - flushes in cycles with an offered op, with the queue full and with it nearly empty
+     - the offered op is discarded and re-sent
+   * - flush_fault
+     - a flush in the cycle of each fault response, and a flush after a fault and before the trap
+     - the freeze holds until a flush after the trap
+   * - flush_issue
+     - flushes three and two cycles before, in the decision cycle of, and in the issue cycle of a
+       STORE behind an MMA
+     - no op runs twice, an op reported issued in the flush cycle completes
+   * - fault_soak
+     - 400 random ops with random faults (1.5% of rows), random flushes and backpressure
+     - replay and freeze in random combinations (DR-06, DR-07)
+   * - store_overlap
+     - STOREs with stride 0 and 32 under reordered responses, and a stride-32 STORE faulting on
+       row 9
+     - overlapping rows, highest row wins, restart of an overlapping STORE
+
+Cover points
+~~~~~~~~~~~~
+
+The interface carries these cover properties. They are read from the coverage data of the
+regression, and each must be hit at least once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Hit by
+   * - flush with an offered op
+     - flush_offer, fault_soak
+   * - flush with a fault response
+     - flush_fault
+   * - flush in an issue cycle
+     - flush_issue
+   * - op offered to a full queue
+     - busy_97, flush_offer
+   * - request held by backpressure
+     - rand_int8, rand_int, fault_soak
+   * - request taken in a response cycle
+     - load_bw, rand_int8
+   * - trap, faulted done report
+     - fault tests
+   * - done report in an issue cycle
+     - dbuf_stream, rand_int8
+   * - reset ends with the LSU busy
+     - reset_mid
+
+Running
+-------
+
+The test list gives each test and its seed. A test is built and run from the repository root:
+
+::
+
+   verilator --binary --timing --assert -Wno-fatal -j 8 --top-module tb_top \
+     -f rtl/mxu.f -f dv/tb/tb.f -Mdir build/top
+   build/top/Vtb_top +TEST=smoke_int8 +SEED=1 +verilator+rand+reset+2 +verilator+seed+1
+
+Tests that fail stay in the suite and are listed, each with a reason, in the known-issues list
+beside the test list.
