@@ -1,0 +1,317 @@
+class mxu_tb_scoreboard;
+  mxu_ref_model model;
+  mxu_tb_lsu lsu;
+  int cycle;
+  int errors;
+  string first_error = "";
+  int model_errors;
+
+  mxu_tb_op result_q[$];  // READC and CSRR, due one cycle after issue
+  mxu_tb_op mem_q[$];  // issued memory ops without a done report
+  mxu_tb_op tag_op[N_TAGS];
+  int tag_row[N_TAGS];
+  bit check_addr[addr_t];
+  int freeze_cycle = -1;  // first fault response since the freeze last lifted
+  bit trap_open;  // trap pulsed and no flush after it yet
+  int last_mma_issue = -1000;
+  int last_c_write[N_C_TILES];  // issue cycle of the last MMA per C
+
+  // statistics
+  int mma_issues[$];
+  int issues;
+  int dones;
+  int results;
+  int traps;
+  int fault_dones;
+  int compared_rows;
+
+  function new(mxu_ref_model model, mxu_tb_lsu lsu);
+    this.model = model;
+    this.lsu   = lsu;
+    foreach (last_c_write[n]) last_c_write[n] = -1000;
+  endfunction
+
+  function void error(string message);
+    errors++;
+    if (errors == 1) first_error = message;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  function void check_model();
+    if (model.errors != model_errors) begin
+      model_errors = model.errors;
+      error({"model: ", model.last_error});
+    end
+  endfunction
+
+  // ISSUE
+  function void issued(mxu_tb_op op);
+    int c = int'(op.u.c_tile);
+    issues++;
+    if (freeze_cycle >= 0 && cycle > freeze_cycle + 1) begin
+      error($sformatf(
+            "%s issued during the fault freeze that began in cycle %0d", op.show(), freeze_cycle));
+    end
+
+    case (op.u.op)
+      OP_MMA: begin
+        if (cycle - last_mma_issue < STEPS) begin
+          error($sformatf(
+                "%s issued %0d cycles after the previous MMA", op.show(), cycle - last_mma_issue));
+        end
+        last_mma_issue  = cycle;
+        last_c_write[c] = cycle;
+        mma_issues.push_back(cycle);
+      end
+      OP_READC: begin
+        if (cycle < last_c_write[c] + SLOT_VISIBLE) begin
+          error($sformatf(
+                "%s read C%0d %0d cycles after an MMA on it", op.show(), c, cycle - last_c_write[c]
+                ));
+        end
+      end
+      OP_LOAD: begin
+        if (int'(op.u.tile) < N_TILES)
+          foreach (mem_q[n]) begin
+            if (mem_q[n].u.op == OP_STORE) begin
+              error($sformatf(
+                    "%s issued before the older STORE %s completed", op.show(), mem_q[n].show()));
+            end
+          end
+      end
+      OP_STORE: begin
+        if (is_c_tile(
+                op.u.tile
+            ) && cycle < last_c_write[int'(op.u.tile)-N_IN_TILES] + SLOT_VISIBLE) begin
+          error($sformatf(
+                "%s stored C%0d %0d cycles after an MMA on it",
+                op.show(),
+                int'(op.u.tile) - N_IN_TILES,
+                cycle - last_c_write[int'(op.u.tile)-N_IN_TILES]
+                ));
+        end
+        if (int'(op.u.tile) < N_TILES && mem_q.size() > 0) begin
+          error($sformatf("%s issued before the older %s completed", op.show(), mem_q[0].show()));
+        end
+      end
+      OP_CSRR, OP_CSRW: begin
+        if (mem_q.size() > 0) begin
+          error($sformatf("%s issued before the older %s completed", op.show(), mem_q[0].show()));
+        end
+        if (cycle <= last_mma_issue + SLOT_VISIBLE - 2) begin
+          error($sformatf(
+                "%s issued %0d cycles after an MMA, before it completed",
+                op.show(),
+                cycle - last_mma_issue
+                ));
+        end
+      end
+      default: ;
+    endcase
+
+    model.issued(op.u);
+    if (op.is_mem()) begin
+      op.next_row = int'(op.u.row);
+      mem_q.push_back(op);
+    end
+    if (op.has_result()) result_q.push_back(op);
+  endfunction
+
+  // LSU REQUEST
+  function void request(mem_req_t q);
+    mxu_tb_op op;
+    int row;
+    foreach (mem_q[n]) begin
+      if (op == null && mem_q[n].next_row < ROWS && (mem_q[n].u.op == OP_STORE) == q.write &&
+          row_addr(
+              mem_q[n].u, mem_q[n].next_row
+          ) == q.addr) begin
+        op = mem_q[n];
+      end
+    end
+    if (op == null) begin
+      string kind = "read";
+      if (q.write) kind = "write";
+      error($sformatf("%s request at 0x%0h matches no row of an issued LOAD or STORE", kind, q.addr
+            ));
+      return;
+    end
+
+    row = op.next_row;
+    if (q.write) begin
+      row_data_t known;
+      row_data_t expected = model.get_row_mask(int'(op.u.tile), row, known);
+      if (!mxu_ref_model::row_matches(expected, known, q.data)) begin
+        error($sformatf("%s row %0d write data differs from the model", op.show(), row));
+      end
+      check_addr[q.addr] = 1'b1;
+    end
+    tag_op[q.tag]  = op;
+    tag_row[q.tag] = row;
+    op.next_row++;
+    op.open_rows++;
+  endfunction
+
+  // LSU RESPONSE
+  function void response(mem_rsp_t r);
+    mxu_tb_op op = tag_op[r.tag];
+    int row = tag_row[r.tag];
+    if (op == null) begin
+      error($sformatf("response with tag %0d that no request holds", r.tag));
+      return;
+    end
+    tag_op[r.tag] = null;
+    op.open_rows--;
+    op.last_rsp_cycle = cycle;
+    if (r.fault) begin
+      if (!op.fault || row_idx_t'(row) < op.fault_row) begin
+        op.fault_row   = row_idx_t'(row);
+        op.fault_cause = r.cause;
+      end
+      op.fault = 1'b1;
+      if (freeze_cycle < 0) freeze_cycle = cycle;
+    end
+  endfunction
+
+  // MEMORY DONE
+  function void mem_done(mxu_tb_op op, mem_done_t d);
+    mem_done_t expected;
+    int found = -1;
+    dones++;
+    foreach (mem_q[n]) begin
+      if (mem_q[n] == op) found = n;
+    end
+    if (op == null || found < 0) begin
+      error($sformatf("done report for id %0d, which has no LOAD or STORE in flight", d.id));
+      return;
+    end
+    if (op.next_row < ROWS || op.open_rows > 0) begin
+      error($sformatf(
+            "%s reported done with %0d rows not requested and %0d not answered",
+            op.show(),
+            ROWS - op.next_row,
+            op.open_rows
+            ));
+    end
+
+    expected.id    = op.u.id;
+    expected.fault = op.fault;
+    expected.row   = op.fault ? op.fault_row : '0;
+    expected.cause = op.fault ? op.fault_cause : '0;
+    if (d != expected) begin
+      error($sformatf(
+            "%s done report fault %0d row %0d cause %0d, expected %0d %0d %0d",
+            op.show(),
+            d.fault,
+            d.row,
+            d.cause,
+            expected.fault,
+            expected.row,
+            expected.cause
+            ));
+    end
+    if (expected.fault) fault_dones++;
+    model.mem_done(expected);
+    mem_q.delete(found);
+  endfunction
+
+  // TRAP
+  function void trap(id_t id);
+    traps++;
+    if (mem_q.size() > 0) begin
+      error($sformatf("trap while %s is outstanding", mem_q[0].show()));
+    end
+    if (trap_open) error("second trap before the core's flush");
+    void'(model.trap(id));
+    trap_open = 1'b1;
+  endfunction
+
+  function void flushed();
+    if (trap_open) begin
+      trap_open    = 1'b0;
+      freeze_cycle = -1;
+    end
+  endfunction
+
+  // RESULT PORT
+  function mxu_tb_op result(bit valid, result_t r);
+    mxu_tb_op op;
+    while (result_q.size() > 0 && result_q[0].issue_cycle + SLOT_RESULT < cycle) begin
+      result_t dropped;
+      error(
+          $sformatf(
+          "no result for %s in cycle %0d", result_q[0].show(), result_q[0].issue_cycle + SLOT_RESULT
+          ));
+      void'(model.pop_result(dropped));
+      void'(result_q.pop_front());
+    end
+    if (!valid) return null;
+
+    if (result_q.size() == 0 || result_q[0].issue_cycle + SLOT_RESULT != cycle) begin
+      error($sformatf("result with id %0d that no READC or CSRR expects", r.id));
+      return null;
+    end
+    op = result_q.pop_front();
+    results++;
+    begin
+      result_t   expected;
+      row_data_t known;
+      if (!model.pop_result_mask(expected, known)) error("model holds no result");
+      if (r.id != op.u.id) begin
+        error($sformatf("result id %0d, expected %0d for %s", r.id, op.u.id, op.show()));
+      end else if (!mxu_ref_model::row_matches(expected.data, known, r.data)) begin
+        error($sformatf(
+              "%s result differs from the model: got %0h expected %0h known %0h",
+              op.show(),
+              r.data[127:0],
+              expected.data[127:0],
+              known[127:0]
+              ));
+      end
+    end
+    return op;
+  endfunction
+
+  // IDLE
+  function void idle_check(bit idle, bit issued_now, int queued);
+    if (!idle) return;
+    if (queued > 0) error($sformatf("o_idle with %0d queued ops", queued));
+    if (issued_now) error("o_idle in an issue cycle");
+    if (mem_q.size() > 0) error($sformatf("o_idle while %s is in flight", mem_q[0].show()));
+    if (cycle <= last_mma_issue + SLOT_VISIBLE - 1) begin
+      error($sformatf("o_idle %0d cycles after an MMA issued", cycle - last_mma_issue));
+    end
+    if (model.trap_pending() && !trap_open) error("o_idle with a trap pending");
+  endfunction
+
+  function bit quiet();
+    return mem_q.size() == 0 && result_q.size() == 0;
+  endfunction
+
+  function void reset();
+    mem_q.delete();
+    result_q.delete();
+    foreach (tag_op[n]) tag_op[n] = null;
+    freeze_cycle   = -1;
+    trap_open      = 1'b0;
+    last_mma_issue = -1000;
+    foreach (last_c_write[n]) last_c_write[n] = -1000;
+    model.reset();
+  endfunction
+
+  // FINAL MEMORY
+  function void compare_memory();
+    int rows = 0;
+    foreach (check_addr[a]) begin
+      row_data_t known;
+      row_data_t expected = model.mem_read_mask(a, known);
+      row_data_t seen = lsu.read_row(a);
+      if (known == '0) continue;
+      rows++;
+      if (!mxu_ref_model::row_matches(expected, known, seen)) begin
+        error($sformatf("memory at 0x%0h differs from the model", a));
+      end
+    end
+    compared_rows = rows;
+  endfunction
+endclass

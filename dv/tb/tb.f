@@ -1,0 +1,12 @@
+// Keep Verilator from specializing the PE logic per instance, which makes the
+// full-size array too large to compile.
+-fno-dfg
+-fno-gate
++incdir+dv/tb
+dv/tb/mxu_ref_model.sv
+dv/tb/mxu_tb_if.sv
+dv/tb/mxu_tb_pkg.sv
+dv/tb/mxu_tb_tests_pkg.sv
+dv/tb/tests/mxu_fp_tests.sv
+dv/tb/tests/mxu_csr_tests.sv
+dv/tb/tb_top.sv
