@@ -466,6 +466,8 @@ module mxu_ldst
     end
   end
 
+  // Valid is gated by the reset input, so that no report goes out in the power-on
+  // reset cycle while the register still holds its initial value.
   always_comb begin
     o_mem_cpl       = cpl_r;
     o_mem_cpl.valid = cpl_r.valid && i_rst_n;
@@ -540,6 +542,10 @@ module mxu_ldst
 
   a_no_req_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_mem_req_valid);
+
+  a_no_report_in_reset :
+  assert property (@(posedge i_clk)
+      !i_rst_n |-> !o_mem_cpl.valid && !o_fault_seen && !o_trf_wr.valid && !o_crow_wr.valid);
 
   a_no_req_before_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !idle_seen_r |-> !o_mem_req_valid);

@@ -7,6 +7,7 @@ module tb_ldst;
   localparam int LAT_MIN = 4;
   localparam int LAT_MAX = 30;
   localparam int N_REGIONS = 4;
+  localparam int HOLD_CYCLES = 40;
 
   // OP RECORD
   class op_c;
@@ -147,6 +148,12 @@ module tb_ldst;
 
   int reset_left;
   int reset_timer;
+
+  // backpressure after reset
+  bit req_held;  // request left waiting at the last edge
+  mem_req_t held_req;
+  int hold_left;  // cycles of ready held low
+  int n_held;
 
   // phase settings
   string phase_name;
@@ -477,6 +484,13 @@ module tb_ldst;
   task automatic lsu_step();
     int pick = -1;
     lsu_ent_c e;
+    if (rst_n && req_held && !(mem_req_valid && mem_req === held_req)) begin
+      fail("request withdrawn or changed while ready was low");
+    end
+    req_held = rst_n && mem_req_valid && !mem_req_ready;
+    held_req = mem_req;
+    if (req_held && hold_left > 0) n_held++;
+
     if (rst_n && mem_req_valid && need_idle) fail("request before the LSU was seen idle");
     if (rst_n && mem_req_valid && mem_req_ready) lsu_accept();
     if (rst_n && mem_idle) need_idle = 1'b0;
@@ -512,7 +526,8 @@ module tb_ldst;
       mem_rsp.fault <= 1'($urandom);
       mem_rsp.cause <= cause_t'($urandom);
     end
-    mem_req_ready <= urand(100) < cfg_ready_pct;
+    mem_req_ready <= hold_left == 0 && urand(100) < cfg_ready_pct;
+    if (rst_n && reset_left == 0 && hold_left > 0) hold_left--;
     mem_idle <= lsu_q.size() == 0 && pick < 0;
   endtask
 
@@ -540,6 +555,7 @@ module tb_ldst;
     fault_seen_count = 0;
     last_store = null;
     store_drained_at = -1;
+    req_held = 1'b0;
     n_resets++;
   endtask
 
@@ -696,7 +712,9 @@ module tb_ldst;
     // the sequencer's issue rules for memory ops
     ok = live_count < N_CTX && (force_cmd || ctx_free) && live_tile[op.tile] == null &&
         !(op.barrier && live_count > 0);
-    if (op.write) ok = ok && live_count == 0 && (force_cmd || sb_free);
+    // A store also waits for the reads of the previous store, which can outlast
+    // that store when it starts at a late row.
+    if (op.write) ok = ok && live_count == 0 && !feed_active && (force_cmd || sb_free);
     else ok = ok && live_stores == 0;
     if (!ok) return;
 
@@ -810,6 +828,18 @@ module tb_ldst;
     end
   endtask
 
+  // Three loads arrive back to back after the power-on reset while the LSU holds
+  // ready low, so the first row request must wait there unchanged.
+  task automatic ready_hold();
+    for (int i = 0; i < 3; i++) begin
+      tmpl_q.push_back(new_op(1'b0, tile_t'(i), region[i] + 64'h1000, 64'd64, 0));
+    end
+    n_held = 0;
+    hold_left = HOLD_CYCLES;
+    run_phase("hold", 0, 100, 0, 0, 100, 0, 0, 0);
+    if (n_held < HOLD_CYCLES - 16) fail($sformatf("request held for %0d cycles only", n_held));
+  endtask
+
   initial begin
     real rate;
     cyc = 0;
@@ -836,6 +866,9 @@ module tb_ldst;
     n_traps = 0;
     n_resets = 0;
     n_reserved = 0;
+    req_held = 1'b0;
+    hold_left = 0;
+    n_held = 0;
     next_id = '0;
     next_seq = 0;
     live_count = 0;
@@ -861,6 +894,7 @@ module tb_ldst;
     cfg_issue_pct = 0;
     reset_left = 5;
 
+    ready_hold();
     run_phase("basic", 300, 70, 0, 40, 80, 1, 0, 3);
     directed_faults();
     run_phase("faults", 400, 60, 15, 30, 90, 1, 0, 2);
