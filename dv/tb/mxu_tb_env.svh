@@ -223,7 +223,7 @@ class mxu_tb_env;
     vif.cb.uop_valid     <= core.valid;
     vif.cb.uop           <= core.uop;
     vif.cb.flush         <= core.flush;
-    // Verilator drives a clocking output only when the value changes from the last one
+    // The simulator drives a clocking output only when the value changes from the last one
     // it drove, which starts random, so the reset value is driven through the block too.
     vif.cb.mem_req_ready <= rst_n && lsu.ready;
     vif.cb.mem_rsp_valid <= lsu.rsp_valid;
