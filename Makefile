@@ -11,7 +11,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all ci lint test elab model mutants synth clean
+.PHONY: all ci lint test elab model mutants synth formal clean
 
 all: ci
 
@@ -56,6 +56,11 @@ model:
 # A subset runs with MUTANTS="m01 m02".
 mutants:
 	bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANTS)
+
+# FORMAL
+# PROOFS selects tasks, for example PROOFS="seq:queue_prove arr:cell00".
+formal:
+	bash dv/formal/run.sh $(BUILD)/formal $(PROOFS)
 
 # SYNTHESIS AND TIMING
 # Full size, ASAP7 slow corner, before placement.

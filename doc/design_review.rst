@@ -25,7 +25,8 @@ First review
      - high
      - The accumulator clock is forced on in step 0 of every chain, and the fpal side registers are
        clocked in every FP step.
-     - ``int_corners`` (zero first slice, gating on and off), ``tb_arr``
+     - ``int_corners`` and ``fp_gating`` (zero first slice, gating on and off), ``tb_arr`` (gated and
+       ungated arrays compared every cycle)
    * - DR-02
      - Two MMAs on one C. A rule that waits for the older write to finish holds the second until
        t+22, six idle cycles each time, and a random mix falls below 97% busy.
@@ -38,13 +39,13 @@ First review
        ready, so the row or the read is lost.
      - high
      - The C tiles have a separate row write port for load data, independent per tile.
-     - ``int_corners`` (LOAD into C under READC and STORE), ``tb_res``
+     - ``int_corners`` (LOAD into C under READC and STORE of other C tiles), ``tb_res``
    * - DR-04
      - E4M3 with one product at the window LSB and C = 2^-19 or 2^-30. Turning every C bit below
        the window into sticky gives the wrong result where the exact sum is representable.
      - high
      - C is kept exact down to 27 bits below the window LSB, and only lower bits become sticky.
-     - ``tb_model`` and ``tb_res_lane`` vectors for each quoted case
+     - ``tb_model``, ``tb_res_lane`` and ``fp_vectors`` (generated vectors for each quoted case)
    * - DR-05
      - A streaming loop that prefetches the next tiles while computing on the current ones. With
        MMAs held behind every incomplete memory op the array is about 39% busy.
@@ -58,13 +59,13 @@ First review
      - high
      - The trap waits until no issued memory op is outstanding, and every memory op reports its own
        completion with fault and restart row.
-     - ``fault_two`` (younger fault last), ``fault_soak``
+     - ``fault_two`` (younger fault last), ``fault_soak``, Murphi model ``mxu_mem_msgs``
    * - DR-07
      - A faulting LOAD, then a READC and a ZERO of C0 that passed it. Replaying everything from the
        LOAD runs the READC after the ZERO and returns 0.
      - high
      - Issued ops are never re-sent, and the issued report tells the core which ops issued.
-     - ``fault_pass`` (each READC result checked once)
+     - ``fault_pass_readc`` (each READC result checked once)
    * - DR-08
      - A fault on row 15 sets RESTART = 15. A later, unrelated STORE or LOAD would start at row 15 if
        the restart row were global state.
@@ -76,7 +77,7 @@ First review
        of them gets the wrong invalid flag.
      - high
      - fpal keeps separate NaN input, invalid product, +infinity, -infinity and all -0 bits.
-     - ``tb_model`` special-value vectors, ``tb_fpal``
+     - ``tb_model`` and ``fp_vectors`` special-value vectors, ``tb_fpal``
    * - DR-10
      - An INT MMA with no op behind it, then a STORE of its C at t+20. A chain drained only on demand
        makes C visible at t+25.
@@ -89,7 +90,7 @@ First review
      - high
      - The tile file uses 1R1W RAM wrappers mapped to fakeregfile macros. Layout runs unit by unit at
        4x4 (2x2 where needed), and synthesis keeps the PE and the FP lane hierarchical.
-     - ``make synth``, ``make pnr`` (not yet run, see the README)
+     - ``make synth`` (cell count and slack in the README). ``make pnr`` has not been built
    * - DR-12
      - Proofs at K = 2 with one step an op run a schedule that the 16-step design never runs.
      - medium
@@ -119,25 +120,28 @@ Second review
        exponents alone makes C sticky and returns 0 with inexact.
      - high
      - S = 0 is detected from the resolved sum, and a finite C is then returned unchanged.
-     - ``tb_model`` and ``tb_res_lane`` vectors (C = 2^-60, C = 2^-40 x (1 + 2^-23), zero tile)
+     - ``tb_model``, ``tb_res_lane`` and ``fp_vectors`` (C = 2^-60, C = 2^-40 x (1 + 2^-23), zero
+       tile)
    * - SR-2
      - A flush before the trap lifts the freeze, and a dependent MMA issues on a partly loaded tile.
      - high
      - Only a flush after the trap pulse lifts the freeze.
-     - ``fault_flush_early``, Murphi model ``mxu_seq_ldst``
+     - ``flush_fault`` (flush after a fault response, before the trap), ``tb_seq``, both Murphi
+       models
    * - SR-3
      - Gating on. An E5M2 step with an infinity or NaN in A and all-zero B digits is gated, and the
        fpal sticky bits miss the special value.
      - high
      - Only the accumulator is gated. The fpal side registers are clocked in every FP step.
-     - ``tb_fpal`` gated special values
+     - ``tb_arr`` compares gated and ungated arrays every cycle with random FP special values. A
+       directed case with an infinity against four zero B elements is not yet written (README)
    * - SR-4
      - A flush in the issue-decision cycle. The core re-sends an op that the sequencer had already
        selected, and the op runs twice.
      - high
      - A flush in cycle f cancels the selection made in f. Ops reported issued up to f complete, and
        no discarded op is reported later.
-     - ``fault_flush_decision``, ``tb_seq``
+     - ``flush_issue``, ``tb_seq``, Murphi model ``mxu_seq_ldst``
    * - SR-5
      - A STORE whose rows overlap in memory (stride 0 or 32). The outcome depends on the LSU's order.
      - medium

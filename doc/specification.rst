@@ -114,6 +114,10 @@ A signal "in cycle x" is high during cycle x and is taken at the clock edge that
   t+1..t+16. A row write in cycle x is seen by a read whose ``arr_ctl`` is in x+1 or later. A read
   and a write of the same row in one cycle never happen, because the scoreboard keeps them apart.
 - ``a_opnd``, ``b_opnd`` and ``arr_ctl`` (mxu_unpk to mxu_arr): registered, in t+2..t+17.
+  ``pe_ctl`` carries the per-step valid, load and FP controls in one register copy per PE row,
+  because a single flop cannot drive all 256 cells within the cycle.
+- mxu_res takes the format of a drained op from ``arr_ctl`` in its last step (t+17) into one
+  register per lane row, for the same reason. The copies hold through both beats.
 - ``pe`` (mxu_arr to mxu_res): the accumulator registers. In step 0 of an op with
   ``chain_start`` the accumulator loads the step's products, otherwise it adds them.
 - ``drain`` (mxu_seq to mxu_res): in t+18 of every MMA that is not continued by a chained op.

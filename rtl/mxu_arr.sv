@@ -14,24 +14,16 @@ module mxu_arr
     input logic i_rst_n,
     input logic i_gate_en,
 
-    // Tile numbers and signedness are used upstream only.
+    // Only the assertions read the op fields.
     /* verilator lint_off UNUSEDSIGNAL */
     input arr_ctl_t            i_arr_ctl,
     /* verilator lint_on UNUSEDSIGNAL */
+    input pe_ctl_t  [ROWS-1:0] i_pe_ctl,
     input a_opnd_t  [ROWS-1:0] i_a_opnd,
     input b_opnd_t  [COLS-1:0] i_b_opnd,
 
     output pe_out_t [ROWS-1:0][COLS-1:0] o_pe
 );
-
-  // STEP CONTROL
-  logic step_valid;
-  logic step_load;
-  logic step_fp;
-
-  assign step_valid = i_arr_ctl.valid;
-  assign step_load = i_arr_ctl.valid && i_arr_ctl.chain_start && i_arr_ctl.step == '0;
-  assign step_fp = i_arr_ctl.valid && i_arr_ctl.fmt inside {FMT_E4M3, FMT_E5M2};
 
   // CELLS
   for (genvar row = 0; row < ROWS; row++) begin : g_row
@@ -42,9 +34,9 @@ module mxu_arr
           .i_clk    (i_clk),
           .i_rst_n  (i_rst_n),
           .i_gate_en(i_gate_en),
-          .i_valid  (step_valid),
-          .i_load   (step_load),
-          .i_fp     (step_fp),
+          .i_valid  (i_pe_ctl[row].valid),
+          .i_load   (i_pe_ctl[row].load),
+          .i_fp     (i_pe_ctl[row].fp),
           .i_a      (i_a_opnd[row]),
           .i_b      (i_b_opnd[col]),
           .o_pe     (o_pe[row][col])
@@ -54,6 +46,15 @@ module mxu_arr
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  a_row_ctl_equal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pe_ctl == {ROWS{i_pe_ctl[0]}});
+
+  a_row_ctl_decode :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pe_ctl[0].valid == i_arr_ctl.valid
+      && i_pe_ctl[0].load == (i_arr_ctl.valid && i_arr_ctl.chain_start && i_arr_ctl.step == '0)
+      && i_pe_ctl[0].fp == (i_arr_ctl.valid && i_arr_ctl.fmt inside {FMT_E4M3, FMT_E5M2}));
+
   a_steps_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_arr_ctl.valid && i_arr_ctl.step != step_t'(STEPS - 1) |=>

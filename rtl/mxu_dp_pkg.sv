@@ -58,6 +58,13 @@ package mxu_dp_pkg;
     fp_class_t           fp;
   } b_lane_t;
 
+  // STEP CONTROL OF ONE PE ROW
+  typedef struct packed {
+    logic valid;  // array step
+    logic load;   // step 0 of a chain
+    logic fp;
+  } pe_ctl_t;
+
   typedef a_lane_t [mxu_pkg::LANES-1:0] a_opnd_t;
   typedef b_lane_t [mxu_pkg::LANES-1:0] b_opnd_t;
 

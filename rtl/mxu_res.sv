@@ -12,8 +12,12 @@ module mxu_res
     input logic i_rst_n,
 
     // DRAIN FROM THE ARRAY
-    input drain_t                       i_drain,
-    input pe_out_t [ROWS-1:0][COLS-1:0] i_pe,
+    // Only the step, the format and valid are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input arr_ctl_t                      i_arr_ctl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input drain_t                        i_drain,
+    input pe_out_t  [ROWS-1:0][COLS-1:0] i_pe,
 
     // TILE PORTS
     input  czero_t        i_czero,
@@ -42,7 +46,6 @@ module mxu_res
   // drain cycle. The upper rows wait here for one cycle and enter the same lanes next.
   logic                                        upper_valid_r;
   c_tile_t                                     upper_tile_r;
-  fmt_e                                        upper_fmt_r;
   pe_out_t [     HALF-1:0][COLS-1:0]           upper_pe_r;
   word_t   [     HALF-1:0][COLS-1:0]           upper_c_r;
 
@@ -59,23 +62,44 @@ module mxu_res
   always_ff @(posedge i_clk) begin
     if (i_drain.valid) begin
       upper_tile_r <= i_drain.c_tile;
-      upper_fmt_r  <= i_drain.fmt;
       upper_pe_r   <= i_pe[ROWS-1:HALF];
       upper_c_r    <= drain_c[ROWS-1:HALF];
     end
   end
 
+  // LANE FORMAT
+  // One flop per lane row drives the format, because a single net into all the lanes
+  // misses the cycle. Beat 0 starts in the drain cycle, so the copies load from the op's
+  // last array step one cycle earlier and hold through beat 1. The next op reaches its
+  // last step 16 cycles later at the earliest. The copies are equal, so every one is
+  // marked keep to stop synthesis from merging them back into a single flop.
+  logic last_step;
+  fmt_e [HALF-1:0] lane_fmt;
+
+  assign last_step = i_arr_ctl.valid && i_arr_ctl.step == step_t'(STEPS - 1);
+
+  for (genvar r = 0; r < HALF; r++) begin : g_fmt_row
+    fmt_e fmt_r;
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (last_step) begin
+        fmt_r <= i_arr_ctl.fmt;
+      end
+    end
+
+    assign lane_fmt[r] = fmt_r;
+  end
+
   // LANES
   beat_t                        lane_beat;
-  fmt_e                         lane_fmt;
   logic    [HALF-1:0][COLS-1:0] lane_valid;
   word_t   [HALF-1:0][COLS-1:0] lane_result;
   fflags_t [HALF-1:0][COLS-1:0] lane_fflags;
 
-  assign lane_beat.valid = i_drain.valid || upper_valid_r;
-  assign lane_beat.upper = !i_drain.valid;
+  assign lane_beat.valid  = i_drain.valid || upper_valid_r;
+  assign lane_beat.upper  = !i_drain.valid;
   assign lane_beat.c_tile = i_drain.valid ? i_drain.c_tile : upper_tile_r;
-  assign lane_fmt = i_drain.valid ? i_drain.fmt : upper_fmt_r;
 
   for (genvar r = 0; r < HALF; r++) begin : g_lane_row
     for (genvar c = 0; c < COLS; c++) begin : g_lane_col
@@ -83,7 +107,7 @@ module mxu_res
           .i_clk   (i_clk),
           .i_rst_n (i_rst_n),
           .i_valid (lane_beat.valid),
-          .i_fmt   (lane_fmt),
+          .i_fmt   (lane_fmt[r]),
           .i_pe    (i_drain.valid ? i_pe[r][c] : upper_pe_r[r][c]),
           .i_c     (i_drain.valid ? drain_c[r][c] : upper_c_r[r][c]),
           .o_valid (lane_valid[r][c]),
@@ -179,6 +203,17 @@ module mxu_res
   a_drain_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_drain.valid |-> !upper_valid_r && !beat1_r.valid);
+
+  for (genvar r = 0; r < HALF; r++) begin : g_fmt_check
+    a_fmt_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_drain.valid |-> lane_fmt[r] == i_drain.fmt);
+
+    a_fmt_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) upper_valid_r |-> $stable(
+        lane_fmt[r]
+    ));
+  end
 
   a_lane_timing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

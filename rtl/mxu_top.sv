@@ -70,39 +70,40 @@ module mxu_top
   logic [ROWS-1:0][SLICE_BITS-1:0] trf_b_slice;
   mxu_dp_pkg::a_opnd_t [ROWS-1:0] unpk_a_opnd;
   mxu_dp_pkg::b_opnd_t [COLS-1:0] unpk_b_opnd;
+  mxu_dp_pkg::pe_ctl_t [ROWS-1:0] unpk_pe_ctl;
   pe_out_t [ROWS-1:0][COLS-1:0] arr_pe;
 
   // SEQUENCER
   mxu_seq #(
       .ROWS(ROWS)
   ) u_seq (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_uop_valid     (i_uop_valid),
-      .o_uop_ready     (o_uop_ready),
-      .i_uop           (i_uop),
-      .i_flush         (i_flush),
-      .o_issued_valid  (o_issued_valid),
-      .o_issued_id     (o_issued_id),
-      .o_trap_valid    (o_trap_valid),
-      .o_trap_id       (o_trap_id),
-      .o_result_valid  (seq_result_valid),
-      .o_result_id     (seq_result_id),
-      .o_result_csr    (seq_result_csr),
-      .o_idle          (o_idle),
-      .o_arr_ctl       (seq_arr_ctl),
-      .o_drain         (seq_drain),
-      .o_czero         (seq_czero),
-      .o_crow_rd       (seq_crow_rd),
-      .o_mem_cmd       (seq_mem_cmd),
-      .i_ctx_free      (ldst_ctx_free),
-      .i_sb_free       (ldst_sb_free),
-      .i_mem_cpl       (ldst_mem_cpl),
-      .i_fault_seen    (ldst_fault_seen),
-      .i_mem_busy      (ldst_mem_busy),
-      .i_fault_rec     (ldst_fault_rec),
-      .o_csr_cmd       (seq_csr_cmd),
-      .o_status        (seq_status)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_uop_valid   (i_uop_valid),
+      .o_uop_ready   (o_uop_ready),
+      .i_uop         (i_uop),
+      .i_flush       (i_flush),
+      .o_issued_valid(o_issued_valid),
+      .o_issued_id   (o_issued_id),
+      .o_trap_valid  (o_trap_valid),
+      .o_trap_id     (o_trap_id),
+      .o_result_valid(seq_result_valid),
+      .o_result_id   (seq_result_id),
+      .o_result_csr  (seq_result_csr),
+      .o_idle        (o_idle),
+      .o_arr_ctl     (seq_arr_ctl),
+      .o_drain       (seq_drain),
+      .o_czero       (seq_czero),
+      .o_crow_rd     (seq_crow_rd),
+      .o_mem_cmd     (seq_mem_cmd),
+      .i_ctx_free    (ldst_ctx_free),
+      .i_sb_free     (ldst_sb_free),
+      .i_mem_cpl     (ldst_mem_cpl),
+      .i_fault_seen  (ldst_fault_seen),
+      .i_mem_busy    (ldst_mem_busy),
+      .i_fault_rec   (ldst_fault_rec),
+      .o_csr_cmd     (seq_csr_cmd),
+      .o_status      (seq_status)
   );
 
   // TILE REGISTER FILE
@@ -110,13 +111,13 @@ module mxu_top
       .ROWS (ROWS),
       .LANES(LANES)
   ) u_trf (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_arr_ctl  (seq_arr_ctl),
-      .i_wr       (ldst_trf_wr),
-      .o_arr_ctl  (trf_arr_ctl),
-      .o_a_slice  (trf_a_slice),
-      .o_b_slice  (trf_b_slice)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_arr_ctl(seq_arr_ctl),
+      .i_wr     (ldst_trf_wr),
+      .o_arr_ctl(trf_arr_ctl),
+      .o_a_slice(trf_a_slice),
+      .o_b_slice(trf_b_slice)
   );
 
   // UNPACK AND BROADCAST
@@ -125,14 +126,15 @@ module mxu_top
       .COLS (COLS),
       .LANES(LANES)
   ) u_unpk (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_arr_ctl (trf_arr_ctl),
-      .i_a_slice (trf_a_slice),
-      .i_b_slice (trf_b_slice),
-      .o_arr_ctl (unpk_arr_ctl),
-      .o_a_opnd  (unpk_a_opnd),
-      .o_b_opnd  (unpk_b_opnd)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_arr_ctl(trf_arr_ctl),
+      .i_a_slice(trf_a_slice),
+      .i_b_slice(trf_b_slice),
+      .o_arr_ctl(unpk_arr_ctl),
+      .o_pe_ctl (unpk_pe_ctl),
+      .o_a_opnd (unpk_a_opnd),
+      .o_b_opnd (unpk_b_opnd)
   );
 
   // DOT-PRODUCT ARRAY
@@ -141,13 +143,14 @@ module mxu_top
       .COLS (COLS),
       .LANES(LANES)
   ) u_arr (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_gate_en (csr_gate_en),
-      .i_arr_ctl (unpk_arr_ctl),
-      .i_a_opnd  (unpk_a_opnd),
-      .i_b_opnd  (unpk_b_opnd),
-      .o_pe      (arr_pe)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_gate_en(csr_gate_en),
+      .i_arr_ctl(unpk_arr_ctl),
+      .i_pe_ctl (unpk_pe_ctl),
+      .i_a_opnd (unpk_a_opnd),
+      .i_b_opnd (unpk_b_opnd),
+      .o_pe     (arr_pe)
   );
 
   // RESULT STAGE AND ACCUMULATOR TILES
@@ -155,15 +158,16 @@ module mxu_top
       .ROWS(ROWS),
       .COLS(COLS)
   ) u_res (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_drain        (seq_drain),
-      .i_pe           (arr_pe),
-      .i_czero        (seq_czero),
-      .i_crow_rd      (seq_crow_rd),
-      .o_crow_rd_data (res_crow_rd_data),
-      .i_crow_wr      (ldst_crow_wr),
-      .o_fflags_set   (res_fflags_set)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_arr_ctl     (unpk_arr_ctl),
+      .i_drain       (seq_drain),
+      .i_pe          (arr_pe),
+      .i_czero       (seq_czero),
+      .i_crow_rd     (seq_crow_rd),
+      .o_crow_rd_data(res_crow_rd_data),
+      .i_crow_wr     (ldst_crow_wr),
+      .o_fflags_set  (res_fflags_set)
   );
 
   // LOAD-STORE PATH
@@ -171,27 +175,27 @@ module mxu_top
       .ROWS (ROWS),
       .LANES(LANES)
   ) u_ldst (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_mem_cmd        (seq_mem_cmd),
-      .i_trap           (o_trap_valid),
-      .o_ctx_free       (ldst_ctx_free),
-      .o_sb_free        (ldst_sb_free),
-      .i_store_ctl      (trf_arr_ctl),
-      .i_store_col      (trf_a_slice),
-      .i_crow_rd_data   (res_crow_rd_data),
-      .o_trf_wr         (ldst_trf_wr),
-      .o_crow_wr        (ldst_crow_wr),
-      .o_mem_req_valid  (o_mem_req_valid),
-      .i_mem_req_ready  (i_mem_req_ready),
-      .o_mem_req        (o_mem_req),
-      .i_mem_rsp_valid  (i_mem_rsp_valid),
-      .i_mem_rsp        (i_mem_rsp),
-      .i_mem_idle       (i_mem_idle),
-      .o_mem_cpl        (ldst_mem_cpl),
-      .o_fault_seen     (ldst_fault_seen),
-      .o_mem_busy       (ldst_mem_busy),
-      .o_fault_rec      (ldst_fault_rec)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_mem_cmd      (seq_mem_cmd),
+      .i_trap         (o_trap_valid),
+      .o_ctx_free     (ldst_ctx_free),
+      .o_sb_free      (ldst_sb_free),
+      .i_store_ctl    (trf_arr_ctl),
+      .i_store_col    (trf_a_slice),
+      .i_crow_rd_data (res_crow_rd_data),
+      .o_trf_wr       (ldst_trf_wr),
+      .o_crow_wr      (ldst_crow_wr),
+      .o_mem_req_valid(o_mem_req_valid),
+      .i_mem_req_ready(i_mem_req_ready),
+      .o_mem_req      (o_mem_req),
+      .i_mem_rsp_valid(i_mem_rsp_valid),
+      .i_mem_rsp      (i_mem_rsp),
+      .i_mem_idle     (i_mem_idle),
+      .o_mem_cpl      (ldst_mem_cpl),
+      .o_fault_seen   (ldst_fault_seen),
+      .o_mem_busy     (ldst_mem_busy),
+      .o_fault_rec    (ldst_fault_rec)
   );
 
   // CONTROL AND STATUS REGISTERS
@@ -200,15 +204,15 @@ module mxu_top
       .COLS (COLS),
       .LANES(LANES)
   ) u_csr (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_csr_cmd    (seq_csr_cmd),
-      .o_rdata      (csr_rdata),
-      .i_fflags_set (res_fflags_set),
-      .i_trap       (o_trap_valid),
-      .i_fault_rec  (ldst_fault_rec),
-      .i_status     (seq_status),
-      .o_gate_en    (csr_gate_en)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_csr_cmd   (seq_csr_cmd),
+      .o_rdata     (csr_rdata),
+      .i_fflags_set(res_fflags_set),
+      .i_trap      (o_trap_valid),
+      .i_fault_rec (ldst_fault_rec),
+      .i_status    (seq_status),
+      .o_gate_en   (csr_gate_en)
   );
 
   // CORE REPORTS

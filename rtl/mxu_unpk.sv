@@ -18,6 +18,7 @@ module mxu_unpk
     input logic     [ROWS-1:0][LANES*8-1:0] i_b_slice,
 
     output arr_ctl_t            o_arr_ctl,
+    output pe_ctl_t  [ROWS-1:0] o_pe_ctl,
     output a_opnd_t  [ROWS-1:0] o_a_opnd,
     output b_opnd_t  [COLS-1:0] o_b_opnd
 );
@@ -190,6 +191,31 @@ module mxu_unpk
     end
   end
 
+  // PE STEP CONTROL
+  // Each row of PEs takes its step control from a flop of its own, because one flop
+  // into all 256 PEs misses the cycle. The copies are equal, so every one is marked
+  // keep to stop synthesis from merging them back into a single flop.
+  pe_ctl_t pe_ctl_nxt;
+
+  assign pe_ctl_nxt.valid = array_step;
+  assign pe_ctl_nxt.load  = array_step && i_arr_ctl.chain_start && i_arr_ctl.step == '0;
+  assign pe_ctl_nxt.fp    = array_step && i_arr_ctl.fmt inside {FMT_E4M3, FMT_E5M2};
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_pe_ctl
+    pe_ctl_t pe_ctl_r;
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pe_ctl_r <= '0;
+      end else begin
+        pe_ctl_r <= pe_ctl_nxt;
+      end
+    end
+
+    assign o_pe_ctl[row] = pe_ctl_r;
+  end
+
   assign o_arr_ctl = arr_ctl_r;
   assign o_a_opnd  = a_opnd_r;
   assign o_b_opnd  = b_opnd_r;
@@ -202,6 +228,14 @@ module mxu_unpk
 
   a_no_store_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_arr_ctl.valid |-> !o_arr_ctl.store);
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_pe_ctl_check
+    a_pe_ctl_decode :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_pe_ctl[row].valid == o_arr_ctl.valid
+        && o_pe_ctl[row].load == (o_arr_ctl.valid && o_arr_ctl.chain_start && o_arr_ctl.step == '0)
+        && o_pe_ctl[row].fp == (o_arr_ctl.valid && o_arr_ctl.fmt inside {FMT_E4M3, FMT_E5M2}));
+  end
 
   a_ctl_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_arr_ctl.valid |-> o_arr_ctl == '0);

@@ -40,6 +40,7 @@ module tb_arr;
 
   beat_t beat;
   arr_ctl_t unpk_ctl;
+  pe_ctl_t [ROWS-1:0] pe_ctl;
   a_opnd_t [ROWS-1:0] a_opnd;
   b_opnd_t [COLS-1:0] b_opnd;
   pe_out_t [ROWS-1:0][COLS-1:0] pe_gated;
@@ -57,6 +58,7 @@ module tb_arr;
       .i_a_slice(beat.a_slice),
       .i_b_slice(beat.b_slice),
       .o_arr_ctl(unpk_ctl),
+      .o_pe_ctl (pe_ctl),
       .o_a_opnd (a_opnd),
       .o_b_opnd (b_opnd)
   );
@@ -70,6 +72,7 @@ module tb_arr;
       .i_rst_n  (rst_n),
       .i_gate_en(1'b1),
       .i_arr_ctl(unpk_ctl),
+      .i_pe_ctl (pe_ctl),
       .i_a_opnd (a_opnd),
       .i_b_opnd (b_opnd),
       .o_pe     (pe_gated)
@@ -84,6 +87,7 @@ module tb_arr;
       .i_rst_n  (rst_n),
       .i_gate_en(1'b0),
       .i_arr_ctl(unpk_ctl),
+      .i_pe_ctl (pe_ctl),
       .i_a_opnd (a_opnd),
       .i_b_opnd (b_opnd),
       .o_pe     (pe_free)

@@ -28,6 +28,7 @@ module tb_fpal;
 
   beat_t beat;
   arr_ctl_t unpk_ctl;
+  pe_ctl_t [0:0] pe_ctl;
   a_opnd_t [0:0] a_opnd;
   b_opnd_t [0:0] b_opnd;
   pe_out_t pe;
@@ -44,6 +45,7 @@ module tb_fpal;
       .i_a_slice(beat.a_slice),
       .i_b_slice(beat.b_slice),
       .o_arr_ctl(unpk_ctl),
+      .o_pe_ctl (pe_ctl),
       .o_a_opnd (a_opnd),
       .o_b_opnd (b_opnd)
   );
@@ -54,9 +56,9 @@ module tb_fpal;
       .i_clk    (clk),
       .i_rst_n  (rst_n),
       .i_gate_en(1'b1),
-      .i_valid  (unpk_ctl.valid),
-      .i_load   (unpk_ctl.valid && unpk_ctl.chain_start && unpk_ctl.step == '0),
-      .i_fp     (unpk_ctl.valid && unpk_ctl.fmt inside {FMT_E4M3, FMT_E5M2}),
+      .i_valid  (pe_ctl[0].valid),
+      .i_load   (pe_ctl[0].load),
+      .i_fp     (pe_ctl[0].fp),
       .i_a      (a_opnd[0]),
       .i_b      (b_opnd[0]),
       .o_pe     (pe)

@@ -38,6 +38,7 @@ module tb_res #(
 
   logic                               clk;
   logic                               rst_n;
+  arr_ctl_t                           arr_ctl;
   drain_t                             drain;
   pe_out_t       [ROWS-1:0][COLS-1:0] pe;
   czero_t                             czero;
@@ -52,6 +53,7 @@ module tb_res #(
   ) u_dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
+      .i_arr_ctl     (arr_ctl),
       .i_drain       (drain),
       .i_pe          (pe),
       .i_czero       (czero),
@@ -232,6 +234,7 @@ module tb_res #(
   endtask
 
   task automatic drive_idle();
+    arr_ctl = '0;
     drain = '0;
     drain.c_tile = c_tile_t'($urandom);
     drain.fmt = fmt_e'($urandom);
@@ -287,6 +290,19 @@ module tb_res #(
       if (flight.fmt inside {FMT_E4M3, FMT_E5M2}) fp_drains++;
       plan.active = 1'b0;
       if (chain_plans) plan_drain(cycle + PERIOD, 1'b1, fp_allowed);
+    end
+
+    // Array steps of the planned op, the last one in the cycle before its drain. In
+    // back-to-back drains the next op steps while the previous result passes the lanes.
+    if (plan.active && cycle >= plan.cycle - STEPS && cycle < plan.cycle) begin
+      arr_ctl.valid = 1'b1;
+      arr_ctl.a_tile = in_tile_t'($urandom);
+      arr_ctl.b_tile = in_tile_t'($urandom);
+      arr_ctl.step = step_t'(cycle - (plan.cycle - STEPS));
+      arr_ctl.fmt = plan.fmt;
+      arr_ctl.a_signed = 1'($urandom);
+      arr_ctl.b_signed = 1'($urandom);
+      arr_ctl.chain_start = 1'b1;
     end
 
 
