@@ -1,0 +1,117 @@
+# Abiul-MXU
+
+Abiul-MXU is a tightly coupled matrix unit for a server CPU core, in synthesizable SystemVerilog. It
+computes C += A x B^T on eight 1 KiB input tiles and four 16x16 accumulator tiles with a 16x16
+output-stationary array of Booth carry-save dot-product cells. Every tile operation takes 16 cycles
+whatever its data. Micro-ops from the core enter an 8-entry queue with a tile scoreboard, and tiles
+move through a 64-byte tagged, out-of-order port to the core's load-store unit.
+
+```
+ core port <--> mxu_seq (queue, scoreboard, slot table, flush, fault freeze, trap)
+                  |  array slots          | memory ops          | CSR ops
+                  v                       v                     v
+ LSU port <---> mxu_ldst (addr gen, 32 tags, contexts, faults, store buffer) <-> mxu_csr
+                 | load rows      ^ store columns     ^ C rows, C load rows
+                 v                |                   |
+              mxu_trf (8 input tiles, 16 skewed banks) +--> mxu_res (C tiles, CPA, FP32 round, flags)
+                 | A and B K-slices (2 x 16 x 4 B)            ^ 256 carry-save pairs, FP side data
+                 v                                            |
+              mxu_unpk (decode, Booth encode, broadcast) --> mxu_arr (16x16 mxu_pe, each with mxu_fpal)
+```
+
+## Features
+
+- 1,024 INT8 or 2,048 INT4 multiply-accumulates a cycle, each operand signed or unsigned, with
+  INT32 accumulation that wraps.
+- 1,024 FP8 products a cycle in E4M3 and E5M2, summed exactly with the FP32 C element and rounded
+  once to nearest even. Subnormals are kept, special values give the canonical NaN, and invalid and
+  inexact are sticky flags in FFLAGS.
+- Radix-4 Booth partial products of every K pair of a step and the accumulator pair in one
+  carry-save tree per cell. The single carry-propagate add happens in the result stage.
+- INT chains into one C stay in carry-save form and issue back to back. FP rounding of one op
+  overlaps the products of the next. MMAs on one C issue every 16 cycles in any format mix.
+- LOAD and STORE of all 12 tiles with a base, a row stride and a start row, up to 32 rows in flight,
+  precise faults with a restart row, trap and replay, and flush.
+- Accumulator clock gating on zero Booth digits, switched by CFG, with identical results and timing.
+- CSRs (ID, CFG, FFLAGS, RESTART, FAULT_INFO, STATUS) and a C register header in
+  include/mxu_regs.h.
+
+## Documents
+
+- doc/specification.rst: the design, pipeline and slot table, chains and issue rules.
+- doc/interface.rst: ports, micro-ops, arithmetic, ordering, faults, reset and registers.
+- doc/design_review.rst: review findings and the tests that cover them.
+- doc/verification.rst: the testbench and the test plan.
+- doc/protocol_model.rst: the Murphi models of the memory-port protocol.
+
+## Running
+
+The test command is `make ci`, which CI runs through .ci/run.
+
+| target | what it does |
+|---|---|
+| make ci | lint, test and elab |
+| make lint | Verilator -Wall and slang on the full-size and 4x4 builds |
+| make test | every unit testbench and every top-level test in dv/tests/tests.list |
+| make elab | Yosys reads the design at 4x4 and checks for latches, loops, undriven and multiply driven nets |
+| make model | the two Murphi models (needs the Debian package rumur), outside CI |
+| make mutants | the one-line RTL faults of dv/mutants/mutants.tsv against their tests, outside CI |
+| make synth | full-size synthesis for ASAP7 and OpenSTA at the slow corner, outside CI |
+| make formal | SymbiYosys proofs at a 2x2 array, outside CI |
+
+The tools are Verilator 5.052, slang, Yosys with read_slang, OpenSTA and the OpenROAD flow's ASAP7
+platform. The vector generators need numpy and ml-dtypes, which .ci/run installs.
+
+## Measured results
+
+Figures from `make test` (full-size design, Verilator 5.052) and `make synth`. Targets are the
+specification's.
+
+| figure | target | measured | measured by |
+|---|---|---|---|
+| MMA issue to last C row readable by a STORE or READC | at most 22 cycles | 22 cycles in INT8, INT4, E4M3 and E5M2 | `make test`, latency_22 |
+| array busy, 512-op random MMA mix on preloaded tiles | at least 97% | 100.0% | `make test`, busy_97 |
+| back-to-back MMAs on one C, every format pair | every 16 cycles | 16 cycles | `make test`, b2b_same_c |
+| tile load bandwidth, LSU latency uniform 4 to 30 cycles | at least 60 B/cycle | 61.9 B/cycle | `make test`, load_bw |
+| double-buffered load and compute loop | none (figure only) | 49.7% array busy, 31.8 B/cycle | `make test`, dbuf_stream |
+| worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +850.5 ps (TNS 0), hold +44.0 ps | `make synth` |
+| cells, full size | none (plan: about 2 million) | about 3.07 million (PE 6,272, FP lane 7,242) | `make synth` |
+
+`make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed
+in their own runs and stand in the block run as timing models. The dbuf_stream figure is bounded by
+the port, because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1 KiB in 16 cycles.
+
+`make test` runs 9 unit testbenches and 28 top-level tests at fixed seeds from random initial
+state, and took about 7 minutes on 8 cores. `make formal` proves at a 2x2 array with 2 K pairs a
+step and 16 steps (about 7 minutes): the carry-save pair of every cell equals the product sum
+modulo 2^32 (k-induction, INT formats), the queue issues in order with nothing lost or doubled
+(k-induction), and the scoreboard and slot properties hold to a depth of 64 cycles (bounded).
+`make model` checks the two Murphi models of the memory-port protocol.
+
+## Known issues
+
+Work that lands with these open items. No test in the suite fails.
+
+- `make pnr` (layout of the 4x4 array unit by unit) and the gate-level check from unknown state in
+  Icarus are not built yet, so the design is not release-ready.
+- The coverage target is not built. The top-level testbench has cover points, but no coverage run
+  has been made.
+- `make formal` and `make mutants` run outside CI, because CI must stay within ten minutes. The 30
+  mutant rows are drawn and committed. The ordering and slot proofs are bounded at 64 cycles, the
+  lane lemma under the carry-save proof is checked by exhaustive simulation rather than by a
+  solver, and the carry-save proof covers the INT formats only.
+- The FP32 overflow flag is never set, because no sum of 64 FP8 products can overflow a finite
+  FP32 C (see the Arithmetic section of the interface document).
+- A directed test with an infinity in A against four zero B elements in a gated step is not
+  written. tb_arr compares gated and ungated arrays in every cycle on random special values.
+- `i_mem_req_ready` drives the request register enable and the context updates directly. It is
+  the worst path of the block (+850.5 ps before placement) and would want a skid buffer if the LSU's
+  ready arrives late.
+- The synthesis flop mapping overstates sequential area, and the macro pin polarities of the
+  fakeregfile wrapper are assumed from the Liberty file, which has no function.
+- The scoreboard matches an LSU request to the oldest in-flight op whose next row has that
+  address. Two in-flight ops with the same next-row address would confuse it.
+- The FP vector generator and the reference model share an author. They use different arithmetic
+  (fractions against wide integers), but are not fully independent.
+- The Murphi models leave out the C tiles, drains, chains, READC, ZERO, CSR ops and request
+  backpressure.
