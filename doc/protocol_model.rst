@@ -175,10 +175,14 @@ them against the real design, where each must pass.
 Tests that replay these cases:
 
 - a fault on a LOAD with a flush before the trap, a dependent MMA queued behind it, and a second
-  load into the same tile
+  load into the same tile (``replay_flush_early``)
 - a flush in the cycle in which a LOAD, STORE or MMA is selected, checking that each op is reported
-  issued at most once
+  issued at most once (``flush_issue``)
 - reset with a response outstanding, and responses arriving before the LSU idle input rises
+  (``reset_mid``)
 - faults on two overlapping loads, the younger one arriving first
+  (``replay_two_faults_younger_first``)
 - a LOAD into a tile that the previous MMA still reads, with the shortest LSU latency
+  (``replay_war_short``)
 - a STORE followed by a LOAD of the same rows, with the shortest LSU latency
+  (``replay_store_load``)
