@@ -133,8 +133,9 @@ Second review
        fpal sticky bits miss the special value.
      - high
      - Only the accumulator is gated. The fpal side registers are clocked in every FP step.
-     - ``tb_arr`` compares gated and ungated arrays every cycle with random FP special values. A
-       directed case with an infinity against four zero B elements is not yet written (README)
+     - ``tb_arr`` directed cases: NaN and infinity in A against an all-zero K-slice of B, and one +0
+       product among -0 products in an all-zero step, gating on, against the model and the ungated
+       array
    * - SR-4
      - A flush in the issue-decision cycle. The core re-sends an op that the sequencer had already
        selected, and the op runs twice.

@@ -7,6 +7,7 @@ module tb_arr;
   localparam int SLICE_BITS = LANES * 8;
   localparam int N_RANDOM_OPS = 240;
   localparam int DRAIN_CYCLES = 24;
+  localparam int ZERO_STEP = 5;  // K-slice with all-zero B digits
 
   typedef enum int {
     DATA_RANDOM,
@@ -15,6 +16,8 @@ module tb_arr;
     DATA_MIN,
     DATA_ZERO,
     DATA_ZERO_FIRST,
+    DATA_ZERO_STEP,
+    DATA_NEG_ZERO,
     DATA_FP_FINITE,
     DATA_FP_SPECIAL
   } data_e;
@@ -136,6 +139,7 @@ module tb_arr;
     int chained_ops;
     int store_slots;
     int zero_first_ops;
+    int zero_step_ops;
     int start_cycle;
 
     function new(int first_cycle);
@@ -184,6 +188,56 @@ module tb_arr;
       return x;
     endfunction
 
+    function automatic logic [7:0] positive_byte(fmt_e fmt);
+      fp8_t v;
+      logic [7:0] x;
+      do begin
+        x = {1'b0, 7'($urandom)};
+        v = dp_model::fp8_decode(x, fmt);
+      end while (v.nan || v.infinity || v.zero);
+      return x;
+    endfunction
+
+    // A side of the zero step: infinities and NaNs in every row, lane 0 infinite in E5M2.
+    function automatic logic [7:0] special_byte(fmt_e fmt, int lane);
+      logic sign;
+      sign = 1'($urandom);
+      if (fmt == FMT_E5M2 && (lane == 0 || (lane > 1 && $urandom_range(0, 1) == 0))) begin
+        return {sign, 7'h7C};
+      end
+      return (fmt == FMT_E5M2) ? {sign, 7'h7C | 7'($urandom_range(1, 3))} : {sign, 7'h7F};
+    endfunction
+
+    // Operand rows of one tile, A side or B side, with the directed slices in place.
+    function automatic row_data_t make_tile_row(data_e mode, fmt_e fmt, bit b_side, int index);
+      row_data_t row;
+      case (mode)
+        DATA_ZERO_FIRST: begin
+          row = make_row(DATA_RANDOM, fmt);
+          row[SLICE_BITS-1:0] = '0;
+        end
+        DATA_ZERO_STEP: begin
+          row = make_row(DATA_FP_FINITE, fmt);
+          for (int lane = 0; lane < LANES; lane++) begin
+            row[SLICE_BITS*ZERO_STEP+8*lane+:8] = b_side ? {1'($urandom), 7'h00} :
+                special_byte(fmt, lane);
+          end
+        end
+        DATA_NEG_ZERO: begin
+          // Every product is -0 apart from one +0 in the zero step, lane index % LANES of B.
+          for (int k = 0; k < ROW_BYTES; k++) begin
+            row[8*k+:8] = b_side ? positive_byte(fmt) : 8'h80;
+          end
+          for (int lane = 0; lane < LANES; lane++) begin
+            row[SLICE_BITS*ZERO_STEP+8*lane+:8] = !b_side ?
+                positive_byte(fmt) : (lane == index % LANES) ? 8'h00 : 8'h80;
+          end
+        end
+        default: row = make_row(mode, fmt);
+      endcase
+      return row;
+    endfunction
+
     function automatic row_data_t make_row(data_e mode, fmt_e fmt);
       row_data_t row;
       for (int k = 0; k < ROW_BYTES; k++) begin
@@ -201,13 +255,10 @@ module tb_arr;
       arr_ctl_t  ctl;
 
       for (int row = 0; row < ROWS; row++) begin
-        a_tile[row] = make_row(a_mode == DATA_ZERO_FIRST ? DATA_RANDOM : a_mode, fmt);
-        if (a_mode == DATA_ZERO_FIRST) begin
-          a_tile[row][SLICE_BITS-1:0] = '0;
-        end
+        a_tile[row] = make_tile_row(a_mode, fmt, 1'b0, row);
       end
       for (int col = 0; col < COLS; col++) begin
-        b_tile[col] = make_row(b_mode, fmt);
+        b_tile[col] = make_tile_row(b_mode, fmt, 1'b1, col);
       end
 
       ctl = '0;
@@ -242,6 +293,25 @@ module tb_arr;
           if (fmt == FMT_E4M3 || fmt == FMT_E5M2) begin
             side_model[row][col] = dp_model::side(a_tile[row], b_tile[col], K_BYTES, fmt);
           end
+
+          // The sticky bits must come from the zero step alone, or the case proves nothing.
+          if (a_mode == DATA_ZERO_STEP &&
+              (!side_model[row][col].nan_in ||
+               (fmt == FMT_E5M2 && !side_model[row][col].invalid) ||
+               dp_model::side(
+                  a_tile[row], b_tile[col], LANES * ZERO_STEP, fmt
+              ).nan_in)) begin
+            $display("RESULT: FAIL tb_arr zero step stimulus is not isolated");
+            $fatal(1, "tb_arr failed");
+          end
+          if (a_mode == DATA_NEG_ZERO &&
+              (side_model[row][col].all_neg_zero || acc_model[row][col] != '0 ||
+               !dp_model::side(
+                  a_tile[row], b_tile[col], LANES * ZERO_STEP, fmt
+              ).all_neg_zero)) begin
+            $display("RESULT: FAIL tb_arr negative zero stimulus clears early");
+            $fatal(1, "tb_arr failed");
+          end
           check.acc[row][col]  = acc_model[row][col];
           check.side[row][col] = side_model[row][col];
         end
@@ -250,6 +320,7 @@ module tb_arr;
 
       if (!chain_start) chained_ops++;
       if (a_mode == DATA_ZERO_FIRST) zero_first_ops++;
+      if (a_mode inside {DATA_ZERO_STEP, DATA_NEG_ZERO}) zero_step_ops++;
       prev_int = fmt inside {FMT_INT8, FMT_INT4};
       prev_fmt = fmt;
       op_count++;
@@ -373,6 +444,14 @@ module tb_arr;
         add_op(fmt, 1'b0, 1'b1, 1'b1, DATA_ZERO_FIRST, DATA_RANDOM);
         add_op(fmt, 1'b1, 1'b1, 1'b1, DATA_ZERO, DATA_RANDOM);
       end
+
+      // directed: FP specials and zeros in a step whose B digits are all zero
+      add_op(FMT_E5M2, 1'b1, 1'b1, 1'b1, DATA_FP_FINITE, DATA_FP_FINITE);
+      add_op(FMT_E5M2, 1'b1, 1'b1, 1'b1, DATA_ZERO_STEP, DATA_ZERO_STEP);
+      add_op(FMT_E4M3, 1'b1, 1'b1, 1'b1, DATA_ZERO_STEP, DATA_ZERO_STEP);
+      add_op(FMT_E4M3, 1'b1, 1'b1, 1'b1, DATA_NEG_ZERO, DATA_NEG_ZERO);
+      add_op(FMT_E5M2, 1'b1, 1'b1, 1'b1, DATA_NEG_ZERO, DATA_NEG_ZERO);
+      add_idle(3);
 
       // random mix
       for (int i = 0; i < N_RANDOM_OPS; i++) begin
@@ -527,17 +606,19 @@ module tb_arr;
 
     if (checks.size() != 0) fail($sformatf("%0d checks never ran", checks.size()));
     if (checks_done != stim.op_count || stim.chained_ops == 0 || stim.store_slots == 0 ||
-        stim.zero_first_ops < 4) begin
+        stim.zero_first_ops < 4 || stim.zero_step_ops != 4) begin
       fail($sformatf(
-           "coverage: %0d checks, %0d chained, %0d stores, %0d zero first",
+           "coverage: %0d checks, %0d chained, %0d stores, %0d zero first, %0d zero step",
            checks_done,
            stim.chained_ops,
            stim.store_slots,
-           stim.zero_first_ops
+           stim.zero_first_ops,
+           stim.zero_step_ops
            ));
     end
-    $display("%0d ops checked, %0d chained, %0d store slots, %0d zero first K-slices", checks_done,
-             stim.chained_ops, stim.store_slots, stim.zero_first_ops);
+    $display(
+        "%0d ops checked, %0d chained, %0d store slots, %0d zero first K-slices, %0d zero steps",
+        checks_done, stim.chained_ops, stim.store_slots, stim.zero_first_ops, stim.zero_step_ops);
     $display("RESULT: PASS tb_arr");
     $finish;
   end

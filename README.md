@@ -81,7 +81,7 @@ specification's.
 in their own runs and stand in the block run as timing models. The dbuf_stream figure is bounded by
 the port, because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1 KiB in 16 cycles.
 
-`make test` runs 9 unit testbenches and 28 top-level tests at fixed seeds from random initial
+`make test` runs 9 unit testbenches and 32 top-level tests at fixed seeds from random initial
 state, and took about 7 minutes on 8 cores. `make formal` proves at a 2x2 array with 2 K pairs a
 step and 16 steps (about 7 minutes): the carry-save pair of every cell equals the product sum
 modulo 2^32 (k-induction, INT formats), the queue issues in order with nothing lost or doubled
@@ -102,8 +102,6 @@ Work that lands with these open items. No test in the suite fails.
   solver, and the carry-save proof covers the INT formats only.
 - The FP32 overflow flag is never set, because no sum of 64 FP8 products can overflow a finite
   FP32 C (see the Arithmetic section of the interface document).
-- A directed test with an infinity in A against four zero B elements in a gated step is not
-  written. tb_arr compares gated and ungated arrays in every cycle on random special values.
 - `i_mem_req_ready` drives the request register enable and the context updates directly. It is
   the worst path of the block (+850.5 ps before placement) and would want a skid buffer if the LSU's
   ready arrives late.
