@@ -82,11 +82,21 @@ in their own runs and stand in the block run as timing models. The dbuf_stream f
 the port, because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1 KiB in 16 cycles.
 
 `make test` runs 9 unit testbenches and 32 top-level tests at fixed seeds from random initial
-state, and took about 7 minutes on 8 cores. `make formal` proves at a 2x2 array with 2 K pairs a
-step and 16 steps (about 7 minutes): the carry-save pair of every cell equals the product sum
+state. `.ci/run` (lint, test and elab) took 6 min 42 s on an idle 8-core machine when the suite had
+37 tests. The last run, with all 41 and other jobs on the machine, took 11 min 49 s.
+
+`make formal` proves at a 2x2 array with 2 K pairs a step and 16 steps (about 7 minutes): the
+carry-save pair of every cell equals the product sum
 modulo 2^32 (k-induction, INT formats), the queue issues in order with nothing lost or doubled
 (k-induction), and the scoreboard and slot properties hold to a depth of 64 cycles (bounded).
-`make model` checks the two Murphi models of the memory-port protocol.
+`make model` checks the two Murphi models of the memory-port protocol. `make mutants` applies each
+of the 30 rows of dv/mutants/mutants.tsv to a copy of the tree and runs its catching unit test.
+The last run killed 29 of the 30 rows (15 in control logic, 15 in the datapath). The survivor, m28 in
+mxu_res_lane, is equivalent: at the boundary value the changed comparison picks the other branch,
+which also gives a shift of 0. The Yosys passes equiv_make, equiv_simple and equiv_induct prove the
+mutated lane equal to the original. eqy with its default partitions cuts the logic at the raw
+shift and cannot prove that partition alone, so m28 counts as one of the two waivers that the
+mutant rules allow, with this reason.
 
 ## Known issues
 
@@ -96,8 +106,8 @@ Work that lands with these open items. No test in the suite fails.
   Icarus are not built yet, so the design is not release-ready.
 - The coverage target is not built. The top-level testbench has cover points, but no coverage run
   has been made.
-- `make formal` and `make mutants` run outside CI, because CI must stay within ten minutes. The 30
-  mutant rows are drawn and committed. The ordering and slot proofs are bounded at 64 cycles, the
+- `make formal` and `make mutants` run outside CI, because CI must stay within ten minutes and
+  every mutant rebuilds its unit testbench (20 seconds to 6 minutes each). The ordering and slot proofs are bounded at 64 cycles, the
   lane lemma under the carry-save proof is checked by exhaustive simulation rather than by a
   solver, and the carry-save proof covers the INT formats only.
 - The FP32 overflow flag is never set, because no sum of 64 FP8 products can overflow a finite
@@ -105,6 +115,8 @@ Work that lands with these open items. No test in the suite fails.
 - `i_mem_req_ready` drives the request register enable and the context updates directly. It is
   the worst path of the block (+850.5 ps before placement) and would want a skid buffer if the LSU's
   ready arrives late.
+- CI time is close to its ten-minute budget. The full-size top-level build alone takes 4 to 6
+  minutes of it.
 - The synthesis flop mapping overstates sequential area, and the macro pin polarities of the
   fakeregfile wrapper are assumed from the Liberty file, which has no function.
 - The scoreboard matches an LSU request to the oldest in-flight op whose next row has that
