@@ -66,48 +66,29 @@ package mxu_tb_tests_pkg;
       return ALL_FMTS[$urandom_range(3, 0)];
     endfunction
 
+    // Random MMA on any C and input tiles. The draws keep the order of the mk_mma
+    // arguments, so the streams of fixed seeds stay as they were.
+    function uop_t rand_mma(bit int8_only);
+      int   c = $urandom_range(3, 0);
+      int   a = $urandom_range(7, 0);
+      int   b = $urandom_range(7, 0);
+      fmt_e fmt = rand_fmt(1'b1, int8_only);
+      bit   a_signed = 1'($urandom);
+      bit   b_signed = 1'($urandom);
+      return mk_mma(c, a, b, fmt, a_signed, b_signed);
+    endfunction
+
     // One random micro-op of a mixed stream
     function uop_t rand_op(bit int8_only, bit all_ops);
       int pick = $urandom_range(99, 0);
       int row = ($urandom_range(3, 0) == 0) ? $urandom_range(15, 0) : 0;
       if (!all_ops) begin
-        if (pick < 50)
-          return mk_mma(
-              $urandom_range(
-                  3, 0
-              ),
-              $urandom_range(
-                  7, 0
-              ),
-              $urandom_range(
-                  7, 0
-              ),
-              rand_fmt(
-                  1'b1, int8_only
-              ),
-              1'($urandom),
-              1'($urandom)
-          );
+        if (pick < 50) return rand_mma(int8_only);
         if (pick < 80) return mk_load($urandom_range(7, 0), rand_base(), rand_stride());
         return mk_store(8 + $urandom_range(3, 0), rand_base(), rand_stride());
       end
       if (pick < 40) begin
-        return mk_mma(
-            $urandom_range(
-                3, 0
-            ),
-            $urandom_range(
-                7, 0
-            ),
-            $urandom_range(
-                7, 0
-            ),
-            rand_fmt(
-                1'b1, int8_only
-            ),
-            1'($urandom),
-            1'($urandom)
-        );
+        return rand_mma(int8_only);
       end else if (pick < 60) begin
         return mk_load($urandom_range(11, 0), rand_base(), rand_stride(), row);
       end else if (pick < 75) begin
