@@ -287,6 +287,7 @@ module mxu_ldst
       .i_row_valid(i_crow_rd_data.valid && i_crow_rd_data.store),
       .i_row      (i_crow_rd_data.row),
       .i_row_data (i_crow_rd_data.data),
+      .i_rd_en    (head_valid && head_write),
       .i_rd_row   (head_row),
       .o_rd_ready (sb_ready),
       .o_rd_data  (sb_data)

@@ -23,6 +23,7 @@ module mxu_ldst_sbuf
     input row_data_t                            i_row_data,
 
     // DRAIN
+    input  logic      i_rd_en,
     input  row_idx_t  i_rd_row,
     output logic      o_rd_ready,
     output row_data_t o_rd_data
@@ -91,8 +92,10 @@ module mxu_ldst_sbuf
   a_row_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_valid |-> int'(i_row) < ROWS);
 
+  // The head row of a LOAD context steps past the last row of a reduced build, so the
+  // range holds only while a STORE is at the head.
   a_read_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(i_rd_row) < ROWS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> int'(i_rd_row) < ROWS);
 `endif
 
 endmodule
