@@ -11,7 +11,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all ci lint test elab model mutants synth formal clean
+.PHONY: all ci lint test coverage elab model mutants synth formal clean
 
 all: ci
 
@@ -30,6 +30,11 @@ lint:
 # TESTS
 test:
 	bash dv/scripts/run_tests.sh $(BUILD)/test
+
+# COVERAGE
+# The runs of make test with line and user coverage. Fails below 90% of the lines or branches of rtl/.
+coverage:
+	COVERAGE=1 bash dv/scripts/run_tests.sh $(BUILD)/coverage
 
 # ELABORATION CHECKS
 # Any Yosys warning fails, and so does an x constant left in the cleaned netlist.

@@ -7,12 +7,17 @@ jobs=${JOBS:-$(nproc)}
 limit=${TEST_TIMEOUT:-300}
 known_list=dv/tests/known_issues.txt
 top_list=dv/tests/tests.list
+coverage=${COVERAGE:-0}
 
 # A closing line can also come through the message of $fatal.
 result_line='(^|: )RESULT: (PASS|FAIL)'
-export out jobs limit result_line
+export out jobs limit result_line coverage
 mkdir -p "$out/logs" "$out/status"
 rm -f "$out"/status/*
+if ((coverage)); then
+  mkdir -p "$out/dat"
+  rm -f "$out"/dat/*.dat
+fi
 : >"$out/builds.txt"
 : >"$out/runs.txt"
 
@@ -67,7 +72,9 @@ build_one() {
     return 0
   fi
   local rc=0 start=$SECONDS
-  verilator --binary --timing --assert -Wno-fatal -O2 --top-module "$top" "$@" \
+  local flags=()
+  ((coverage)) && flags=(--coverage-line --coverage-user)
+  verilator --binary --timing --assert -Wno-fatal -O2 "${flags[@]}" --top-module "$top" "$@" \
     -Mdir "$out/$name" >"$out/logs/build_$name.log" 2>&1 || rc=$?
   echo "$rc" >"$out/status/build_$name"
   echo "built $name in $((SECONDS - start)) s, exit $rc"
@@ -96,6 +103,8 @@ run_one() {
   local top
   top=$(awk -v b="$build" '$1 == b {print $2}' "$out/builds.txt")
   local rc=0 start=$SECONDS
+  # One data file per run, so a later merge sees every run.
+  ((coverage)) && set -- "$@" "+verilator+coverage+file+$out/dat/$test.dat"
   timeout "$limit" "$out/$build/V$top" +verilator+rand+reset+2 "+verilator+seed+$seed" "$@" \
     >"$log" 2>&1 </dev/null || rc=$?
   local results
@@ -117,16 +126,20 @@ xargs -d '\n' -n 1 -P "$jobs" bash -c 'run_one $1' _ <"$out/runs.txt"
 passed=0
 failed=0
 waived=0
+: >"$out/dat_runs.txt"
+: >"$out/dat_known.txt"
 while read -r test build _; do
   verdict=$(cat "$out/status/$test" 2>/dev/null || echo "FAIL no verdict")
   reason=$(awk -v t="$test" '$1 == t || index(t, $1 ".") == 1 {$1 = ""; print substr($0, 2); exit}' "$known_list" 2>/dev/null || true)
   log=$out/logs/$test.log
   [[ $verdict == BUILD* ]] && log=$out/logs/build_$build.log
+  [[ $verdict == PASS* || -z $reason ]] && echo "$test" >>"$out/dat_runs.txt"
   if [[ $verdict == PASS* ]]; then
     passed=$((passed + 1))
     echo "PASS   $test (${verdict#PASS })${reason:+, listed as a known issue}"
   elif [[ -n $reason ]]; then
     waived=$((waived + 1))
+    echo "$test" >>"$out/dat_known.txt"
     echo "KNOWN  $test: $verdict (known issue: $reason)"
   else
     failed=$((failed + 1))
@@ -134,6 +147,12 @@ while read -r test build _; do
   fi
 done <"$out/runs.txt"
 
+# COVERAGE
+covered=0
+if ((coverage)); then
+  python3 dv/scripts/line_coverage.py "$out" "$out/dat_runs.txt" "$out/dat_known.txt" || covered=$?
+fi
+
 echo "$waived known-issue failures"
 echo "$passed passed, $failed failed"
-((failed == 0))
+((failed == 0 && covered == 0))
