@@ -222,6 +222,59 @@ near half busy.
 The power-on cycle is exempt from the check that report outputs are low in reset, because no
 state exists before the first reset. Every later reset is checked from its first cycle.
 
+Line and branch coverage
+------------------------
+
+``make coverage`` is the regression of ``make test`` built with Verilator line and user coverage
+(``--coverage-line --coverage-user``). It builds every unit testbench and the top-level testbench,
+runs the same tests at the same seeds, and prints the same per-test lines and closing line. Each
+run writes its own data file in ``build/coverage/dat/``, named after the run (``tb_seq.dat``,
+``smoke_int8.1.dat``). The target fails when a test fails or when the lines or the branches of
+``rtl/`` fall below 90%. Testbench files are not counted.
+
+``dv/scripts/line_coverage.py`` merges the data with ``verilator_coverage`` and counts:
+
+- Lines. A line is a source line of ``rtl/`` that carries a line or branch point, and it is
+  covered when any point on it was hit in any run. These are the DA records of
+  ``verilator_coverage --write-info``.
+- Branches. A branch is one arm of a decision: an if, its else (written or not), an else-if, a
+  case item or one side of a ternary. An arm counts once, hit when any instance of its module took
+  it. Verilator 5.052 files some arms as line points and its BRDA records also list plain blocks
+  that share a line, so the arms are read from the merged data by their kind rather than from
+  the BRDA records.
+
+The target also fails on a run that left no data file, a data line that cannot be parsed, and an
+exclusion that has no reason or matches no point. A test in the known-issues list that stops
+before it writes its data is named and left out of the figures.
+
+Exclusions sit in ``dv/tests/coverage_exclusions.txt``, one line each as ``file:line[-line]
+reason``, and remove every point on those lines from both counts. There are three: the
+elaboration-time functions that size the PE tree, the default arm of the sequencer freeze case,
+and an if arm in the operand decoder that ends in ``return``. Verilator 5.052 never counts such an
+arm, even when it runs.
+
+Note that Verilator places points only in procedural code. Continuous assignments, and so the
+array wiring and most of the input tile file, carry none, and a case without a default has no
+point for the case where no item matches. Expression and toggle coverage are not collected.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (``make coverage``)
+     - Target
+     - Measured
+   * - lines of ``rtl/``
+     - at least 90%
+     - 100.0% (901 of 901), 98.3% (902 of 918) without exclusions
+   * - branches of ``rtl/``
+     - at least 90%
+     - 100.0% (302 of 302), 99.3% (303 of 305) without exclusions
+
+Every file with points is at 100% of lines and branches after the exclusions. Without them
+``mxu_pe.sv`` has 73.6% of its lines, ``mxu_seq.sv`` 99.5% and ``mxu_unpk.sv`` 99.1%.
+``mxu_arr.sv`` and the two packages have no points. No test was added for coverage, because
+no unit was below 90%.
+
 Running
 -------
 

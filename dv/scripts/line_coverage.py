@@ -16,7 +16,10 @@ def fail(message):
 
 
 def run(args):
-    result = subprocess.run(args, capture_output=True, text=True)
+    try:
+        result = subprocess.run(args, capture_output=True, text=True)
+    except FileNotFoundError:
+        fail(f"missing tool: {args[0]}")
     if result.returncode != 0:
         fail(f"{' '.join(args[:2])} exited {result.returncode}: {result.stderr.strip()}")
 

@@ -53,6 +53,7 @@ The test command is `make ci`, which CI runs through .ci/run.
 | make ci | lint, test and elab |
 | make lint | Verilator -Wall and slang on the full-size and 4x4 builds |
 | make test | every unit testbench and every top-level test in dv/tests/tests.list |
+| make coverage | the runs of make test with line and user coverage, failing below 90% of the lines or branches of rtl/ |
 | make elab | Yosys reads the design at 4x4 and checks for latches, loops, undriven and multiply driven nets |
 | make model | the two Murphi models (needs the Debian package rumur), outside CI |
 | make mutants | the one-line RTL faults of dv/mutants/mutants.tsv against their tests, outside CI |
@@ -75,6 +76,8 @@ specification's.
 | tile load bandwidth, LSU latency uniform 4 to 30 cycles | at least 60 B/cycle | 61.9 B/cycle | `make test`, load_bw |
 | double-buffered load and compute loop | none (figure only) | 49.7% array busy, 31.8 B/cycle | `make test`, dbuf_stream |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +850.5 ps (TNS 0), hold +44.0 ps | `make synth` |
+| lines of rtl/ covered by the regression | at least 90% | 100.0% (901 of 901), 98.3% without exclusions | `make coverage` |
+| branches of rtl/ covered by the regression | at least 90% | 100.0% (302 of 302), 99.3% without exclusions | `make coverage` |
 | cells, full size | none (plan: about 2 million) | about 3.07 million (PE 6,272, FP lane 7,242) | `make synth` |
 
 `make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed
@@ -84,6 +87,15 @@ the port, because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1
 `make test` runs 9 unit testbenches and 32 top-level tests at fixed seeds from random initial
 state. `.ci/run` (lint, test and elab) took 6 min 42 s on an idle 8-core machine when the suite had
 37 tests. The last run, with all 41 and other jobs on the machine, took 11 min 49 s.
+
+`make coverage` runs the same 41 tests with Verilator line and user coverage and prints the same
+per-test lines and closing line, followed by the lines and branches of each file of rtl/. It fails
+when a test fails, when a run leaves no coverage data, or when the lines or branches of rtl/ fall
+below 90%. Each exclusion is listed with its reason in dv/tests/coverage_exclusions.txt, and the
+verification plan (section Line and branch coverage) says how lines and branches are counted. One
+run of each with JOBS=4, on a machine loaded by other jobs (load average 20 to 37), took 18 min 19 s
+for `make coverage` and 17 min 14 s for `make test`. The tests themselves ran 466 s with coverage
+and 235 s without, added over all runs.
 
 `make formal` proves at a 2x2 array with 2 K pairs a step and 16 steps (about 7 minutes): the
 carry-save pair of every cell equals the product sum
@@ -104,8 +116,9 @@ Work that lands with these open items. No test in the suite fails.
 
 - `make pnr` (layout of the 4x4 array unit by unit) and the gate-level check from unknown state in
   Icarus are not built yet, so the design is not release-ready.
-- The coverage target is not built. The top-level testbench has cover points, but no coverage run
-  has been made.
+- `make coverage` checks lines and branches only. The cover points of the top-level testbench are
+  recorded in its data but not checked yet. Verilator counts procedural code only, so continuous
+  assignments (the array wiring and most of the input tile file) are not measured.
 - `make formal` and `make mutants` run outside CI, because CI must stay within ten minutes and
   every mutant rebuilds its unit testbench (20 seconds to 6 minutes each). The ordering and slot proofs are bounded at 64 cycles, the
   lane lemma under the carry-save proof is checked by exhaustive simulation rather than by a
