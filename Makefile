@@ -15,7 +15,7 @@ YOSYS     ?= yosys
 
 all: ci
 
-ci: lint test elab
+ci: lint coverage elab
 
 # LINT
 lint:

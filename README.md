@@ -50,7 +50,7 @@ The test command is `make ci`, which CI runs through .ci/run.
 
 | target | what it does |
 |---|---|
-| make ci | lint, test and elab |
+| make ci | lint, coverage and elab |
 | make lint | Verilator -Wall and slang on the full-size and 4x4 builds |
 | make test | every unit testbench and every top-level test in dv/tests/tests.list |
 | make coverage | the runs of make test with line and user coverage, failing below 90% of the lines or branches of rtl/ |
