@@ -10,7 +10,7 @@ module mxu_fv_arr
     parameter int LANES = 2,
     /* verilator lint_on VARHIDDEN */
     localparam int SLICE_BITS = LANES * 8,
-    localparam int EVENTS = 6
+    localparam int EVENTS = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -29,6 +29,8 @@ module mxu_fv_arr
   localparam int EV_GATED = 3;
   localparam int EV_FP = 4;
   localparam int EV_MIXED_SIGN = 5;
+  localparam int EV_FP_CHAIN = 6;
+  localparam int EV_FP_FAR = 7;
 
   // CLOCK
   // The gated accumulator clock needs the multiclock flow, so in a proof the
@@ -91,25 +93,81 @@ module mxu_fv_arr
     return is_signed ? int9_t'($signed(bits)) : int9_t'({1'b0, bits});
   endfunction
 
-  function automatic word_t lane_product(logic [7:0] a, logic [7:0] b, fmt_e fmt, logic a_signed,
-                                         logic b_signed);
-    int18_t low;
-    int18_t high;
-    if (fmt == FMT_INT4) begin
-      low  = int18_t'(element(a, a_signed, 1'b1)) * int18_t'(element(b, b_signed, 1'b1));
-      high = int18_t'(element(a >> 4, a_signed, 1'b1)) * int18_t'(element(b >> 4, b_signed, 1'b1));
-      return word_t'(low) + word_t'(high);
+  // FP8 value as a signed significand times 2^(e - 1), e the effective biased
+  // exponent. NaN and infinity count as zero, because the side data carries them.
+  typedef struct packed {
+    int9_t      significand;
+    logic [4:0] exponent;     // e - 1, 0 to 29
+  } fp_value_t;
+
+  // The sign and the low mantissa bits do not move the exponent.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [4:0] fp_exponent(logic [7:0] bits, fmt_e fmt);
+    logic [4:0] exp_field;
+    exp_field = (fmt == FMT_E5M2) ? bits[6:2] : {1'b0, bits[6:3]};
+    return (exp_field == 5'd0) ? 5'd0 : exp_field - 5'd1;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic fp_value_t fp_value(logic [7:0] bits, fmt_e fmt);
+    fp_value_t value;
+    logic hidden;
+    logic [3:0] magnitude;
+    logic special;
+    if (fmt == FMT_E5M2) begin
+      hidden    = bits[6:2] != 5'd0;
+      magnitude = {1'b0, hidden, bits[1:0]};
+      special   = bits[6:2] == 5'd31;
+    end else begin
+      hidden    = bits[6:3] != 4'd0;
+      magnitude = {hidden, bits[2:0]};
+      special   = bits[6:0] == 7'h7F;
     end
-    low = int18_t'(element(a, a_signed, 1'b0)) * int18_t'(element(b, b_signed, 1'b0));
-    return word_t'(low);
+    value.exponent = fp_exponent(bits, fmt);
+    value.significand = special ? int9_t'(0) :
+        bits[7] ? -int9_t'({1'b0, magnitude}) : int9_t'({1'b0, magnitude});
+    return value;
   endfunction
 
-  // SHADOW SUM
+  // An FP8 product is split at a multiple of four bits, as the window places it:
+  // the lane value takes the low two bits of each exponent, the offset the rest.
+  function automatic int18_t lane_value(logic [7:0] a, logic [7:0] b, fmt_e fmt, logic a_signed,
+                                        logic b_signed);
+    fp_value_t a_fp;
+    fp_value_t b_fp;
+    if (fmt == FMT_INT4) begin
+      return int18_t'(element(a, a_signed, 1'b1)) * int18_t'(element(b, b_signed, 1'b1)) +
+          int18_t'(element(a >> 4, a_signed, 1'b1)) * int18_t'(element(b >> 4, b_signed, 1'b1));
+    end
+    if (fmt == FMT_INT8) begin
+      return int18_t'(element(a, a_signed, 1'b0)) * int18_t'(element(b, b_signed, 1'b0));
+    end
+    a_fp = fp_value(a, fmt);
+    b_fp = fp_value(b, fmt);
+    return (int18_t'(a_fp.significand) <<< a_fp.exponent[1:0]) *
+        (int18_t'(b_fp.significand) <<< b_fp.exponent[1:0]);
+  endfunction
+
+  function automatic logic [3:0] lane_offset(logic [7:0] a, logic [7:0] b, fmt_e fmt);
+    logic [4:0] a_exponent;
+    logic [4:0] b_exponent;
+    if (fmt == FMT_INT8 || fmt == FMT_INT4) begin
+      return '0;
+    end
+    a_exponent = fp_exponent(a, fmt);
+    b_exponent = fp_exponent(b, fmt);
+    return 4'(a_exponent >> 2) + 4'(b_exponent >> 2);
+  endfunction
+
+  // SHADOW SUMS
   // The harness keeps its own copy of the raw step beside the unpack registers.
+  typedef logic [WIN_W-1:0] window_t;
+
   logic step_in;
   logic step_r;
   logic load_r;
   logic int_r;
+  logic fp_r;
   // The tile fields of the copy are not needed.
   /* verilator lint_off UNUSEDSIGNAL */
   arr_ctl_t ctl_r;
@@ -117,12 +175,18 @@ module mxu_fv_arr
   logic [ROWS-1:0][SLICE_BITS-1:0] a_raw_r;
   logic [ROWS-1:0][SLICE_BITS-1:0] b_raw_r;
   logic known_r;  // the pairs hold an INT chain that started in view
+  logic known_fp_r;  // the pairs hold an FP op that started in view
   word_t [ROWS-1:0][COLS-1:0] shadow_r;
+  window_t [ROWS-1:0][COLS-1:0] shadow_fp_r;
+  int18_t [ROWS-1:0][COLS-1:0][LANES-1:0] lane_product;
+  logic [ROWS-1:0][COLS-1:0][LANES-1:0][3:0] lane_shift;  // in units of four bits
   word_t [ROWS-1:0][COLS-1:0] step_sum;
+  window_t [ROWS-1:0][COLS-1:0] step_sum_fp;
 
   assign step_in = i_arr_ctl.valid && !i_arr_ctl.store;
   assign load_r  = step_r && ctl_r.chain_start && (ctl_r.step == '0);
   assign int_r   = (ctl_r.fmt == FMT_INT8) || (ctl_r.fmt == FMT_INT4);
+  assign fp_r    = !int_r;
 
   always_ff @(posedge clk) begin
     if (!i_rst_n) begin
@@ -140,18 +204,25 @@ module mxu_fv_arr
     end
   end
 
+  // Each product is formed once, so the lemma and the sums share it.
   always_comb begin
     for (int row = 0; row < ROWS; row++) begin
       for (int col = 0; col < COLS; col++) begin
         step_sum[row][col] = '0;
+        step_sum_fp[row][col] = '0;
         for (int lane = 0; lane < LANES; lane++) begin
-          step_sum[row][col] += lane_product(
-              a_raw_r[row][8*lane+:8],
-              b_raw_r[col][8*lane+:8],
-              ctl_r.fmt,
-              ctl_r.a_signed,
-              ctl_r.b_signed
+          lane_product[row][col][lane] = lane_value(
+            a_raw_r[row][8*lane+:8],
+            b_raw_r[col][8*lane+:8],
+            ctl_r.fmt,
+            ctl_r.a_signed,
+            ctl_r.b_signed
           );
+          lane_shift[row][col][lane] =
+              lane_offset(a_raw_r[row][8*lane+:8], b_raw_r[col][8*lane+:8], ctl_r.fmt);
+          step_sum[row][col] += word_t'(lane_product[row][col][lane]);
+          step_sum_fp[row][col] += window_t'(lane_product[row][col][lane]) <<
+              {lane_shift[row][col][lane], 2'b00};
         end
       end
     end
@@ -159,9 +230,11 @@ module mxu_fv_arr
 
   always_ff @(posedge clk) begin
     if (!i_rst_n) begin
-      known_r <= 1'b0;
+      known_r    <= 1'b0;
+      known_fp_r <= 1'b0;
     end else if (step_r) begin
-      known_r <= int_r && (load_r || known_r);
+      known_r    <= int_r && (load_r || known_r);
+      known_fp_r <= fp_r && (load_r || known_fp_r);
     end
   end
 
@@ -170,36 +243,56 @@ module mxu_fv_arr
       for (int row = 0; row < ROWS; row++) begin
         for (int col = 0; col < COLS; col++) begin
           shadow_r[row][col] <= (load_r ? '0 : shadow_r[row][col]) + step_sum[row][col];
+          shadow_fp_r[row][col] <= (load_r ? '0 : shadow_fp_r[row][col]) + step_sum_fp[row][col];
         end
       end
     end
   end
 
-  // CHECK TERM
+  // CHECK TERMS
   logic [ROWS-1:0][COLS-1:0] cell_ok;
+  logic [ROWS-1:0][COLS-1:0] cell_fp_ok;
 
   always_comb begin
     for (int row = 0; row < ROWS; row++) begin
       for (int col = 0; col < COLS; col++) begin
         cell_ok[row][col] = word_t'(pe[row][col].sum + pe[row][col].carry) == shadow_r[row][col];
+        cell_fp_ok[row][col] = pe[row][col].sum + pe[row][col].carry == shadow_fp_r[row][col];
       end
     end
   end
 
   // EVENTS
+  logic far_product;
+
+  always_comb begin
+    far_product = 1'b0;
+    for (int row = 0; row < ROWS; row++) begin
+      for (int col = 0; col < COLS; col++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if ((lane_shift[row][col][lane] >= 4'd12) && (lane_product[row][col][lane] != '0)) begin
+            far_product = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     o_event                = '0;
     o_event[EV_INT8]       = step_r && known_r && (ctl_r.fmt == FMT_INT8);
     o_event[EV_INT4]       = step_r && known_r && (ctl_r.fmt == FMT_INT4);
     o_event[EV_CONTINUE]   = step_r && int_r && !ctl_r.chain_start && (ctl_r.step == '0) && known_r;
     o_event[EV_GATED]      = step_r && i_gate_en && int_r && known_r;
-    o_event[EV_FP]         = step_r && !int_r;
+    o_event[EV_FP]         = step_r && fp_r;
     o_event[EV_MIXED_SIGN] = step_r && int_r && (ctl_r.a_signed != ctl_r.b_signed) && known_r;
+    o_event[EV_FP_CHAIN]   = step_r && fp_r && !load_r && known_fp_r;
+    o_event[EV_FP_FAR]     = step_r && fp_r && far_product && known_fp_r;
   end
 
   // LANE LEMMA
   // Each lane pair of a step sums exactly to the plain lane product plus the
-  // lane bias. The pair proof assumes it, so that no single query holds both
+  // lane bias. The pair proofs assume it, so that no single query holds both
   // multipliers and the running sum.
   localparam int LEMMA_W = LANE_W + 1;
 
@@ -213,14 +306,103 @@ module mxu_fv_arr
 
         assign pair_value = LEMMA_W'(u_arr.g_row[row].g_col[col].u_pe.lane_sum[lane]) +
             LEMMA_W'(u_arr.g_row[row].g_col[col].u_pe.lane_carry[lane]);
-        assign plain_value = LEMMA_W'(lane_product(
-            a_raw_r[row][8*lane+:8],
-            b_raw_r[col][8*lane+:8],
-            ctl_r.fmt,
-            ctl_r.a_signed,
-            ctl_r.b_signed
-        )) + LEMMA_W'(LANE_BIAS);
+        assign plain_value = LEMMA_W'(lane_product[row][col][lane]) + LEMMA_W'(LANE_BIAS);
         assign lane_ok[row][col][lane] = pair_value == plain_value;
+      end
+    end
+  end
+
+  // PLACEMENT LEMMA
+  // The two placed rows of a lane sum to the lane product at its offset, and a
+  // lane with a zero operand has a zero product. The FP pair proofs cut the
+  // placed rows loose and assume this in place of the lane lemma.
+  logic [ROWS-1:0][COLS-1:0][LANES-1:0] placed_ok;
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_placed_row
+    for (genvar col = 0; col < COLS; col++) begin : g_placed_col
+      for (genvar lane = 0; lane < LANES; lane++) begin : g_placed_lane
+        window_t placed_value;
+        window_t plain_value;
+        logic active;
+
+        assign placed_value = u_arr.g_row[row].g_col[col].u_pe.placed[2*lane] +
+            u_arr.g_row[row].g_col[col].u_pe.placed[2*lane+1];
+        assign plain_value = window_t'(lane_product[row][col][lane]) <<
+            {lane_shift[row][col][lane], 2'b00};
+        assign active = u_arr.g_row[row].g_col[col].u_pe.lane_active[lane];
+        assign placed_ok[row][col][lane] = (placed_value == plain_value) &&
+            (active || (lane_product[row][col][lane] == '0));
+      end
+    end
+  end
+
+  // CARRY-SAVE LEMMA
+  // Every level of the window tree and both accumulator levels keep the sum of
+  // their rows modulo 2^WIN_W, for any rows. The solver takes 76-bit sums
+  // through several levels at once too slowly, so the levels are proved one at a
+  // time in their own task and the FP pair proofs assume them.
+  localparam int PLACED_ROWS = 2 * LANES;
+
+  function automatic int tree_rows(int rows, int level);
+    int count;
+    count = rows;
+    for (int step = 0; step < level; step++) begin
+      count = (count / 3) * 2 + count % 3;
+    end
+    return count;
+  endfunction
+
+  function automatic int tree_depth(int rows);
+    int depth;
+    depth = 0;
+    while (tree_rows(
+        rows, depth
+    ) > 2) begin
+      depth++;
+    end
+    return depth;
+  endfunction
+
+  localparam int TREE_DEPTH = tree_depth(PLACED_ROWS);
+
+  logic [ROWS-1:0][COLS-1:0] csa_ok;
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_csa_row
+    for (genvar col = 0; col < COLS; col++) begin : g_csa_col
+      window_t [TREE_DEPTH:0] level_sum;
+      window_t first_in;
+      window_t first_out;
+      window_t next_in;
+      window_t next_out;
+
+      // The tree is read across the hierarchy, so the simulator keeps it whole.
+      /* verilator lint_off SPLITVAR */
+      always_comb begin
+        for (int level = 0; level <= TREE_DEPTH; level++) begin
+          level_sum[level] = '0;
+          for (int index = 0; index < tree_rows(PLACED_ROWS, level); index++) begin
+            level_sum[level] += u_arr.g_row[row].g_col[col].u_pe.tree[level][index];
+          end
+        end
+      end
+      /* verilator lint_on SPLITVAR */
+
+      assign first_in = u_arr.g_row[row].g_col[col].u_pe.placed_sum +
+          u_arr.g_row[row].g_col[col].u_pe.placed_carry +
+          u_arr.g_row[row].g_col[col].u_pe.acc_sum_in;
+      assign first_out = u_arr.g_row[row].g_col[col].u_pe.first_sum +
+          u_arr.g_row[row].g_col[col].u_pe.first_carry;
+      assign next_in = first_out + u_arr.g_row[row].g_col[col].u_pe.acc_carry_in;
+      assign next_out = u_arr.g_row[row].g_col[col].u_pe.sum_nxt +
+          u_arr.g_row[row].g_col[col].u_pe.carry_nxt;
+
+      always_comb begin
+        csa_ok[row][col] = (first_out == first_in) && (next_out == next_in);
+        for (int level = 0; level < TREE_DEPTH; level++) begin
+          if (level_sum[level+1] != level_sum[level]) begin
+            csa_ok[row][col] = 1'b0;
+          end
+        end
       end
     end
   end
@@ -233,40 +415,58 @@ module mxu_fv_arr
   initial started_r = 1'b0;
   always_ff @(posedge clk) started_r <= 1'b1;
 
-  // One cell per proof task keeps each query to one cell's logic, because the
-  // other cells drive nothing that is checked and are removed.
-  logic lane_check;
-  logic pair_check;
-
-`ifdef CELL_ROW
-  assign lane_check = &lane_ok[`CELL_ROW][`CELL_COL];
-  assign pair_check = cell_ok[`CELL_ROW][`CELL_COL];
-`else
-  assign lane_check = &lane_ok;
-  assign pair_check = &cell_ok;
-`endif
-
-  // The lane lemma is proved by the exhaustive sweep of the simulation.
-  always_comb begin
-    if (started_r && step_r && int_r) begin
-      m_lane_exact : assume (lane_check);
-    end
-  end
-
   m_reset_first :
   assume property (@(posedge clk) started_r || !i_rst_n);
 
+`ifdef CHECK_CSA
+  // The placed rows and the pairs are free here, so the lemma holds for any rows.
   always_comb begin
-    if (started_r && known_r) begin
-      f_pair_exact : assert (pair_check);
+    f_csa_exact : assert (&csa_ok);
+  end
+
+`elsif CELL_ROW
+  // One cell per proof task keeps each query to one cell's logic, because the
+  // other cells drive nothing that is checked and are removed.
+`ifdef CHECK_FP
+  always_comb begin
+    m_csa_exact : assume (csa_ok[`CELL_ROW][`CELL_COL]);
+    if (started_r && step_r) begin
+      m_placed_exact : assume (&placed_ok[`CELL_ROW][`CELL_COL]);
+    end
+    if (started_r && known_fp_r) begin
+      f_pair_fp_exact : assert (cell_fp_ok[`CELL_ROW][`CELL_COL]);
     end
   end
+`else
+  // The lane lemma is proved by the exhaustive sweep of the simulation.
+  always_comb begin
+    if (started_r && step_r) begin
+      m_lane_exact : assume (&lane_ok[`CELL_ROW][`CELL_COL]);
+    end
+    if (started_r && known_r) begin
+      f_pair_exact : assert (cell_ok[`CELL_ROW][`CELL_COL]);
+    end
+  end
+`endif
+
+`else
+  always_comb begin
+    if (started_r && step_r) begin
+      m_lane_exact : assume (&lane_ok);
+    end
+    if (started_r && known_r) begin
+      f_pair_exact : assert (&cell_ok);
+    end
+  end
+`endif
 
 `ifdef CHECK_COVER
   c_chain_int4 :
   cover property (@(posedge clk) i_rst_n && o_event[EV_CONTINUE] && (ctl_r.fmt == FMT_INT4));
   c_gated :
   cover property (@(posedge clk) i_rst_n && o_event[EV_GATED] && (step_sum != '0));
+  c_fp_far :
+  cover property (@(posedge clk) i_rst_n && o_event[EV_FP_FAR] && o_event[EV_FP_CHAIN]);
 `endif
 
 `else
@@ -285,9 +485,50 @@ module mxu_fv_arr
   assert property (@(posedge clk) disable iff (!i_rst_n) known_r |-> &cell_ok)
   else $fatal(1, "RESULT: FAIL tb_fv_arr s_pair_exact");
 
+  s_pair_fp_exact :
+  assert property (@(posedge clk) disable iff (!i_rst_n) known_fp_r |-> &cell_fp_ok)
+  else $fatal(1, "RESULT: FAIL tb_fv_arr s_pair_fp_exact");
+
   s_lane_exact :
-  assert property (@(posedge clk) disable iff (!i_rst_n) step_r && int_r |-> &lane_ok)
+  assert property (@(posedge clk) disable iff (!i_rst_n) step_r |-> &lane_ok)
   else $fatal(1, "RESULT: FAIL tb_fv_arr s_lane_exact");
+
+  s_csa_exact :
+  assert property (@(posedge clk) &csa_ok)
+  else $fatal(1, "RESULT: FAIL tb_fv_arr s_csa_exact");
+
+  s_placed_exact :
+  assert property (@(posedge clk) disable iff (!i_rst_n) step_r |-> &placed_ok)
+  else $fatal(1, "RESULT: FAIL tb_fv_arr s_placed_exact");
+
+  // The FP shadow splits each product at four-bit offsets. Here the split is
+  // held to the whole product, significands times 2^(ea - 1 + eb - 1).
+  logic fp_split_ok;
+
+  always_comb begin
+    fp_split_ok = 1'b1;
+    for (int row = 0; row < ROWS; row++) begin
+      for (int col = 0; col < COLS; col++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          fp_value_t a_fp;
+          fp_value_t b_fp;
+          window_t   whole;
+          a_fp = fp_value(a_raw_r[row][8*lane+:8], ctl_r.fmt);
+          b_fp = fp_value(b_raw_r[col][8*lane+:8], ctl_r.fmt);
+          whole = (window_t'(a_fp.significand) * window_t'(b_fp.significand)) <<
+              (6'(a_fp.exponent) + 6'(b_fp.exponent));
+          if ((window_t'(lane_product[row][col][lane]) << {lane_shift[row][col][lane], 2'b00}) !=
+              whole) begin
+            fp_split_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  s_fp_split :
+  assert property (@(posedge clk) disable iff (!i_rst_n) step_r && fp_r |-> fp_split_ok)
+  else $fatal(1, "RESULT: FAIL tb_fv_arr s_fp_split");
 
   s_pair_loads :
   assert property (@(posedge clk) disable iff (!i_rst_n)

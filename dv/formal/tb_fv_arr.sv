@@ -7,7 +7,8 @@ module tb_fv_arr;
   localparam int HARNESS_LANES = 2;
   localparam int SLICE_BITS = HARNESS_LANES * 8;
   localparam int CYCLES = 30000;
-  localparam int EVENTS = 6;
+  localparam int EVENTS = 8;
+  localparam int SWEEP_MODES = 16;
   localparam int LAST_STEP = STEPS - 1;
 
   logic clk;
@@ -55,9 +56,9 @@ module tb_fv_arr;
   function automatic fmt_e pick_fmt();
     int unsigned draw;
     draw = $urandom_range(99);
-    if (draw < 45) return FMT_INT8;
-    if (draw < 85) return FMT_INT4;
-    if (draw < 93) return FMT_E4M3;
+    if (draw < 35) return FMT_INT8;
+    if (draw < 70) return FMT_INT4;
+    if (draw < 85) return FMT_E4M3;
     return FMT_E5M2;
   endfunction
 
@@ -75,16 +76,16 @@ module tb_fv_arr;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    // Exhaustive sweep: every INT8 and INT4 operand pair in every lane and sign
-    // mode, so the lane lemma holds for every input and not only for a sample.
-    for (int mode = 0; mode < 8; mode++) begin
+    // Exhaustive sweep: every operand pair in every lane, format and sign mode, so
+    // the lane and placement lemmas hold for every input and not only for a sample.
+    for (int mode = 0; mode < SWEEP_MODES; mode++) begin
       for (int pair = 0; pair < 65536; pair++) begin
         @(posedge clk);
         #1;
         ctl.valid = 1'b1;
         ctl.store = 1'b0;
         ctl.step = step_t'(pair % STEPS);
-        ctl.fmt = (mode < 4) ? FMT_INT8 : FMT_INT4;
+        ctl.fmt = fmt_e'(mode / 4);
         ctl.a_signed = mode[0];
         ctl.b_signed = mode[1];
         ctl.chain_start = 1'b1;
@@ -93,12 +94,12 @@ module tb_fv_arr;
         a_slice[1] = {pair[7:0] ^ 8'hA5, pair[15:8]};
         b_slice[1] = {~pair[15:8], pair[7:0]};
         gate_en = pair[4];
-        if (u_harness.step_r && u_harness.int_r) lemma_checks++;
+        if (u_harness.step_r) lemma_checks++;
       end
     end
     @(posedge clk);
     #1;
-    if (u_harness.step_r && u_harness.int_r) lemma_checks++;
+    if (u_harness.step_r) lemma_checks++;
     ctl = '0;
 
     for (cycle = 0; cycle < CYCLES; cycle++) begin
@@ -149,7 +150,7 @@ module tb_fv_arr;
         $fatal(1, "RESULT: FAIL tb_fv_arr event %0d never seen", e);
       end
     end
-    if (lemma_checks < 8 * 65536) begin
+    if (lemma_checks < SWEEP_MODES * 65536) begin
       $fatal(1, "RESULT: FAIL tb_fv_arr lane lemma checked %0d times", lemma_checks);
     end
     $display("RESULT: PASS tb_fv_arr");
