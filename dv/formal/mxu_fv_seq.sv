@@ -509,6 +509,49 @@ module mxu_fv_seq
 
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // QUEUE INVARIANT
+  // Ties every live entry to the watched op or to none, so that the watched-op
+  // checks are inductive.
+  localparam int PTR_W = $clog2(QUEUE_DEPTH);
+
+  logic watch_in_queue;
+  logic [QUEUED_W-1:0] watch_position;
+  logic queue_consistent;
+
+  assign watch_in_queue = (watch_r == WATCH_QUEUED) && !(issued_valid && (issued_id == WATCH_ID));
+  assign watch_position = ahead_r - QUEUED_W'(issued_valid);
+
+  always_comb begin
+    queue_consistent = (u_seq.u_queue.count_r <= 4'(QUEUE_DEPTH)) &&
+        (u_seq.u_queue.write_ptr_r ==
+         u_seq.u_queue.read_ptr_r + PTR_W'(u_seq.u_queue.count_r)) &&
+        (4'(status.queue_count) == u_seq.u_queue.count_r) &&
+        (!watch_in_queue || (watch_position < QUEUED_W'(u_seq.u_queue.count_r))) &&
+        (!issued_valid || (issued_head_id_r == issued_id));
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      logic [PTR_W-1:0] position;
+      logic live;
+      logic watched;
+      position = PTR_W'(slot) - u_seq.u_queue.read_ptr_r;
+      live = 4'(position) < u_seq.u_queue.count_r;
+      watched = watch_in_queue && (QUEUED_W'(position) == watch_position);
+      if (live && (u_seq.u_queue.entry_r[slot].id != (watched ? WATCH_ID : '0))) begin
+        queue_consistent = 1'b0;
+      end
+      if (live && watched && ((u_seq.u_queue.entry_r[slot].op != watch_desc_r.op) ||
+                              (u_seq.u_queue.entry_r[slot].fmt != watch_desc_r.fmt) ||
+                              (u_seq.u_queue.entry_r[slot].a_signed != watch_desc_r.a_signed) ||
+                              (u_seq.u_queue.entry_r[slot].b_signed != watch_desc_r.b_signed) ||
+                              (u_seq.u_queue.entry_r[slot].c_tile != watch_desc_r.c_tile) ||
+                              (u_seq.u_queue.entry_r[slot].a_tile != watch_desc_r.a_tile) ||
+                              (u_seq.u_queue.entry_r[slot].b_tile != watch_desc_r.b_tile) ||
+                              (u_seq.u_queue.entry_r[slot].tile != watch_desc_r.tile) ||
+                              (u_seq.u_queue.entry_r[slot].row != watch_desc_r.row))) begin
+        queue_consistent = 1'b0;
+      end
+    end
+  end
+
   // EVENTS
   always_comb begin
     o_event                  = '0;
@@ -553,48 +596,6 @@ module mxu_fv_seq
 `endif
 
 `ifdef CHECK_QUEUE
-  // Queue invariants that make the watched-op checks inductive. Each names the
-  // watched op's slot, or no slot, among the live entries.
-  localparam int PTR_W = $clog2(QUEUE_DEPTH);
-
-  logic watch_in_queue;
-  logic [QUEUED_W-1:0] watch_position;
-  logic queue_consistent;
-
-  assign watch_in_queue = (watch_r == WATCH_QUEUED) && !(issued_valid && (issued_id == WATCH_ID));
-  assign watch_position = ahead_r - QUEUED_W'(issued_valid);
-
-  always_comb begin
-    queue_consistent = (u_seq.u_queue.count_r <= 4'(QUEUE_DEPTH)) &&
-        (u_seq.u_queue.write_ptr_r ==
-         u_seq.u_queue.read_ptr_r + PTR_W'(u_seq.u_queue.count_r)) &&
-        (4'(status.queue_count) == u_seq.u_queue.count_r) &&
-        (!watch_in_queue || (watch_position < QUEUED_W'(u_seq.u_queue.count_r))) &&
-        (!issued_valid || (issued_head_id_r == issued_id));
-    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
-      logic [PTR_W-1:0] position;
-      logic live;
-      logic watched;
-      position = PTR_W'(slot) - u_seq.u_queue.read_ptr_r;
-      live = 4'(position) < u_seq.u_queue.count_r;
-      watched = watch_in_queue && (QUEUED_W'(position) == watch_position);
-      if (live && (u_seq.u_queue.entry_r[slot].id != (watched ? WATCH_ID : '0))) begin
-        queue_consistent = 1'b0;
-      end
-      if (live && watched && ((u_seq.u_queue.entry_r[slot].op != watch_desc_r.op) ||
-                              (u_seq.u_queue.entry_r[slot].fmt != watch_desc_r.fmt) ||
-                              (u_seq.u_queue.entry_r[slot].a_signed != watch_desc_r.a_signed) ||
-                              (u_seq.u_queue.entry_r[slot].b_signed != watch_desc_r.b_signed) ||
-                              (u_seq.u_queue.entry_r[slot].c_tile != watch_desc_r.c_tile) ||
-                              (u_seq.u_queue.entry_r[slot].a_tile != watch_desc_r.a_tile) ||
-                              (u_seq.u_queue.entry_r[slot].b_tile != watch_desc_r.b_tile) ||
-                              (u_seq.u_queue.entry_r[slot].tile != watch_desc_r.tile) ||
-                              (u_seq.u_queue.entry_r[slot].row != watch_desc_r.row))) begin
-        queue_consistent = 1'b0;
-      end
-    end
-  end
-
   f_queue_consistent :
   assert property (@(posedge i_clk) !check || queue_consistent);
   f_in_order :
@@ -713,6 +714,10 @@ module mxu_fv_seq
   assert property (@(posedge i_clk) disable iff (!check)
       issued_valid && issued_id != WATCH_ID && watch_r == WATCH_QUEUED |-> ahead_r != '0)
   else $fatal(1, "RESULT: FAIL tb_fv_seq s_watched_not_passed");
+
+  s_queue_consistent :
+  assert property (@(posedge i_clk) disable iff (!check) queue_consistent)
+  else $fatal(1, "RESULT: FAIL tb_fv_seq s_queue_consistent");
 
   s_count :
   assert property (@(posedge i_clk) disable iff (!check)
