@@ -15,7 +15,7 @@ YOSYS     ?= yosys
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab formal
 
 # LINT
 lint:

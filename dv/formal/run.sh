@@ -5,46 +5,99 @@ out=$(realpath -m "${1:?build folder}")
 shift
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
-proofs=${*:-seq:queue_prove seq:order_bmc seq:slots_bmc seq:cover arr:pe_prove arr:cell00 arr:cell01 arr:cell10 arr:cell11 arr:cover}
+# The long tasks come first, so that the short ones fill in behind them.
+proofs=${*:-seq:cover arr:fp00 arr:fp01 arr:fp10 arr:fp11 arr:cell00 arr:cell01 arr:cell10 arr:cell11 seq:order_prove arr:pe_prove arr:csa_prove seq:slots_prove seq:queue_prove arr:cover}
+jobs=${FORMAL_JOBS:-4}
+limit=${FORMAL_TIMEOUT:-900}
+export here out limit
 mkdir -p "$out"
-status=0
+rm -f "$out"/*.result
+
+for tool in sby yosys yosys-abc yices-smt2 verilator; do
+  command -v "$tool" >/dev/null || { echo "formal: missing tool $tool"; exit 1; }
+done
 
 # PROOFS
-# A task passes only on PASS. FAIL, ERROR, TIMEOUT and UNKNOWN all fail.
-for proof in $proofs; do
-  file=${proof%%:*}
-  task=${proof#*:}
-  log=$out/${file}_$task.log
-  start=$SECONDS
-  (cd "$here" && sby -f "$file.sby" --prefix "$out/$file" "$task") >"$log" 2>&1
-  if grep -q 'DONE (PASS' "$log"; then
+# A task passes only when sby exits 0, its log ends in DONE (PASS, rc=0) and its
+# status file reads PASS. FAIL, ERROR, TIMEOUT, UNKNOWN, a crash or a missing
+# file all fail. The outer time-out is a backstop to the option in each file.
+prove_one() {
+  local file=${1%%:*} task=${1#*:}
+  local log=$out/${file}_$task.log dir=$out/${file}_$task
+  local start=$SECONDS rc=0 result=FAIL method=
+  rm -rf "$dir"
+  (cd "$here" && timeout "$((limit + 60))" sby -f -d "$dir" "$file.sby" "$task") \
+    >"$log" 2>&1 || rc=$?
+  if ((rc == 0)) && grep -q 'DONE (PASS, rc=0)' "$log" &&
+    [[ $(awk '{print $1; exit}' "$dir/status" 2>/dev/null) == PASS ]]; then
     result=PASS
-  else
-    result=FAIL
-    status=1
   fi
-  echo "formal: $file $task $result $((SECONDS - start)) s"
-done
+  if grep -q 'successful proof by k-induction' "$log"; then
+    method="k-induction, depth $(awk '$1 == "depth" {print $2; exit}' "$dir/config.sby")"
+  elif grep -q 'engine_0 (abc pdr) returned PASS' "$log"; then
+    method="PDR, unbounded"
+  elif grep -q 'engine_0 (abc bmc3) returned PASS' "$log"; then
+    method="BMC, depth $(awk '$1 == "depth" {print $2; exit}' "$dir/config.sby")"
+  elif grep -q 'reached cover statement' "$log"; then
+    method="cover, $(grep -c 'reached cover statement' "$log") reached"
+  fi
+  ((rc == 0)) || method="${method:+$method, }exit $rc"
+  [[ $result == PASS ]] ||
+    method="${method:+$method, }$(grep -o 'DONE ([A-Z]*' "$log" | tail -n 1 | cut -c7-)"
+  echo "formal: $file $task $result $((SECONDS - start)) s (${method:-no result})" |
+    tee "$out/${file}_$task.result"
+}
+export -f prove_one
 
 # SIMULATION OF THE SAME HARNESSES
 # The properties run again as concurrent assertions under random stimulus.
-declare -A unit_list=([seq]=rtl/mxu_seq.f [arr]=rtl/mxu_dp.f)
-for harness in seq arr; do
-  log=$out/sim_$harness.log
+simulate_one() {
+  local harness=$1 list
+  local log=$out/sim_$harness.log result=FAIL start=$SECONDS
+  case $harness in
+    seq) list=rtl/mxu_seq.f ;;
+    arr) list=rtl/mxu_dp.f ;;
+  esac
   (
     cd "$root" &&
       verilator --binary --timing --assert -Wno-fatal -j 2 --top-module "tb_fv_$harness" \
-        -f rtl/mxu_common.f -f "${unit_list[$harness]}" "dv/formal/mxu_fv_$harness.sv" \
+        -f rtl/mxu_common.f -f "$list" "dv/formal/mxu_fv_$harness.sv" \
         "dv/formal/tb_fv_$harness.sv" -Mdir "$out/sim_$harness" &&
-      "$out/sim_$harness/Vtb_fv_$harness" +verilator+rand+reset+2 +verilator+seed+1
+      timeout "$limit" "$out/sim_$harness/Vtb_fv_$harness" +verilator+rand+reset+2 +verilator+seed+1
   ) >"$log" 2>&1
-  if grep -q "RESULT: PASS tb_fv_$harness" "$log"; then
+  if grep -q "^RESULT: PASS tb_fv_$harness" "$log" && ! grep -q 'RESULT: FAIL' "$log"; then
     result=PASS
-  else
-    result=FAIL
-    status=1
   fi
-  echo "formal: simulation tb_fv_$harness $result"
-done
+  echo "formal: simulation tb_fv_$harness $result $((SECONDS - start)) s" |
+    tee "$out/sim_$harness.result"
+}
+export -f simulate_one
 
-exit $status
+run_item() {
+  case $1 in
+    sim:*) simulate_one "${1#sim:}" ;;
+    *) prove_one "$1" ;;
+  esac
+}
+export -f run_item
+
+printf '%s\n' $proofs sim:arr sim:seq | xargs -P "$jobs" -n 1 bash -c 'run_item "$1"' _
+
+# SUMMARY
+# Every task must have left its result line, so a task that died silently fails.
+passed=0
+failed=0
+for item in sim:seq sim:arr $proofs; do
+  case $item in
+    sim:*) result_file=$out/sim_${item#sim:}.result ;;
+    *) result_file=$out/${item%%:*}_${item#*:}.result ;;
+  esac
+  if grep -q ' PASS ' "$result_file" 2>/dev/null; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+    [[ -f $result_file ]] || echo "formal: $item left no result"
+  fi
+done
+echo "formal: $passed of $((passed + failed)) passed"
+((failed == 0))
