@@ -89,10 +89,12 @@ module tb_fv_arr;
         ctl.a_signed = mode[0];
         ctl.b_signed = mode[1];
         ctl.chain_start = 1'b1;
+        // A rows take one byte of the pair and B columns the XOR of both, so
+        // every lane of every cell sees each operand pair exactly once.
         a_slice[0] = {~pair[7:0], pair[7:0]};
-        b_slice[0] = {pair[15:8] ^ 8'h5A, pair[15:8]};
-        a_slice[1] = {pair[7:0] ^ 8'hA5, pair[15:8]};
-        b_slice[1] = {~pair[15:8], pair[7:0]};
+        a_slice[1] = {pair[15:8] ^ 8'h5A, pair[15:8]};
+        b_slice[0] = {pair[7:0] ^ pair[15:8] ^ 8'hA5, pair[7:0] ^ pair[15:8]};
+        b_slice[1] = {~(pair[7:0] ^ pair[15:8]), pair[7:0] ^ pair[15:8] ^ 8'h33};
         gate_en = pair[4];
         if (u_harness.step_r) lemma_checks++;
       end
