@@ -96,7 +96,7 @@ First review
      - medium
      - The proof build keeps 16 steps with 2 K pairs a step at a 2x2 array, to a depth that covers
        two chained ops or by induction.
-     - ``make formal`` (not yet built, see the README)
+     - ``make formal``, in CI (Formal proofs section of the verification plan)
 
 Cases that held for the plan: a full queue, 32 outstanding tags, four busy contexts, load faults on
 rows 0 and 15 with a dependent MMA queued, a format switch inside an INT chain, ZERO or LOAD of a C

@@ -222,6 +222,144 @@ near half busy.
 The power-on cycle is exempt from the check that report outputs are low in reset, because no
 state exists before the first reset. Every later reset is checked from its first cycle.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on two proof harnesses and then simulates the same harnesses in
+Verilator, where every proved property is checked again as a concurrent assertion under random
+stimulus. It is part of ``make ci``. A task passes only when sby exits with PASS and its status file
+agrees. A failed, undecided or timed-out task, a crash, or a task that leaves no result fails the
+target. Tasks run four at a time (``FORMAL_JOBS``), each with a limit of 900 seconds
+(``FORMAL_TIMEOUT``), and ``PROOFS`` selects tasks by name.
+
+Both harnesses are reduced builds that keep 16 steps an op. The sequencer harness builds
+``mxu_seq`` at ROWS = 2. It drives the core port freely and passes on a load-store completion or a
+fault report only when an outstanding op can produce it. One accepted op, chosen by the solver, is
+watched from acceptance to issue. The array harness builds ``mxu_unpk`` and ``mxu_arr`` at a 2x2
+array with 2 K pairs a step (LANES = 2) and keeps a shadow sum of every cell from the raw operand
+bytes. Every trace starts in reset, and all other inputs are free.
+
+Proof list
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Task
+     - Method
+     - Result
+     - Simulation twin
+   * - the queue pointers, count and watched-op slot agree (``f_queue_consistent``)
+     - seq queue_prove
+     - k-induction, length 6
+     - proved
+     - ``s_queue_consistent``
+   * - the watched op issues once, after exactly the ops accepted ahead of it, with its own fields
+       (``f_in_order``, ``f_watch_fields``)
+     - seq queue_prove
+     - k-induction, length 6
+     - proved
+     - ``s_watched_once``, ``s_watched_not_passed``
+   * - nothing is lost or doubled, because the queue count equals the accepted ops less those
+       issued or flushed, and ready follows the count (``f_count``, ``f_ready``)
+     - seq queue_prove
+     - k-induction, length 6
+     - proved
+     - ``s_count``
+   * - no array, C row, drain or ZERO access sees a tile with a write in flight
+       (``f_arr_read``, ``f_crow_read``, ``f_drain_read``, ``f_zero``)
+     - seq order_prove
+     - PDR, unbounded
+     - proved
+     - ``s_arr_read``, ``s_crow_read``, ``s_drain_read``, ``s_zero``
+   * - a LOAD or STORE is sent only when the memory order allows it (``f_load_cmd``,
+       ``f_store_cmd``)
+     - seq order_prove
+     - PDR, unbounded
+     - proved
+     - ``s_load_cmd``, ``s_store_cmd``
+   * - every issued op uses the array, drain, C row, result, memory, ZERO and CSR ports in its
+       fixed slots (drain at t+18, result at t+1) and in no other cycle (``f_arr_slot``,
+       ``f_arr_ctl``, ``f_drain``, ``f_crow_slot``, ``f_crow``, ``f_result``, ``f_mem_cmd``,
+       ``f_zero_cmd``, ``f_csr_cmd``)
+     - seq slots_prove
+     - PDR, unbounded
+     - proved
+     - ``s_array_start``, ``s_array_steps``, ``s_array_no_stray``, ``s_array_stop``,
+       ``s_drain_slot``, ``s_drain_fields``, ``s_crow``, ``s_crow_slot``, ``s_result``,
+       ``s_commands``
+   * - five sequencer cover points, among them a chained op that drains once
+     - seq cover
+     - cover, depth 40
+     - all reached
+     - event counts of ``tb_fv_seq``
+   * - the INT pair of every cell equals the product sum modulo 2^32 (``f_pair_exact``)
+     - arr cell00 to cell11, pe_prove (1x1)
+     - k-induction, length 6
+     - proved
+     - ``s_pair_exact``, ``s_pair_loads``, ``s_pair_adds``, ``s_pair_holds``, and
+       ``a_pair_exact`` in ``mxu_pe``
+   * - every 3:2 level of the window tree and both accumulator levels keep the sum of their rows
+       modulo 2^WIN_W, for any rows (``f_csa_exact``)
+     - arr csa_prove
+     - k-induction, length 1
+     - proved
+     - ``s_csa_exact``
+   * - the pair of every cell in E4M3 and E5M2 equals the placed product sum modulo 2^WIN_W
+       (``f_pair_fp_exact``)
+     - arr fp00 to fp11
+     - k-induction, length 6
+     - proved
+     - ``s_pair_fp_exact``, and ``a_pair_exact`` in ``mxu_pe``
+   * - three array cover points: an INT4 chain, a gated step, an FP product placed 48 bits up or
+       more
+     - arr cover
+     - cover, depth 80
+     - all reached
+     - event counts of ``tb_fv_arr``
+
+Every task in the table passed in the last run of ``time make formal``, which took 3 min 51 s of
+wall time on the shared 8-core machine while other jobs raised its load average from 8 to 23. An
+earlier run of the same tasks at a load average of 25 to 38 took 14 min 53 s, most of it in the
+sequencer cover task, which needs about 100 seconds alone.
+
+Lemmas
+~~~~~~
+
+The pair proofs assume two lemmas that the solver would take too long to carry, and the harness
+simulation checks both for every input. Its first phase steps every operand byte pair through
+every lane of every cell in each format and sign mode (16 x 65,536 steps).
+
+- The lane lemma (``m_lane_exact``, checked by ``s_lane_exact``) says that the lane pair sums to
+  the plain lane product plus LANE_BIAS. The INT proofs assume it.
+- The placement lemma (``m_placed_exact``, checked by ``s_placed_exact``) says that the two placed
+  rows of a lane sum to the lane product at its offset, and that a lane with a zero operand has a
+  zero product. The FP proofs assume it.
+
+The FP proofs also cut the placed rows of every cell loose (Yosys ``cutpoint``), so the solver sees
+the window tree and the accumulator with free rows, bounded only by the placement lemma and by the
+carry-save lemma of csa_prove. We split the FP proof this way because a first version that left
+the 76-bit tree to the solver did not finish within five minutes in yices, nor within four minutes
+in bitwuzla or boolector, while each level alone takes seconds.
+
+The harness decodes every FP8 operand by itself as a significand times 2^(e - 1) and splits each
+product at a multiple of four bits, as the window places it. The offsets (0 to 14 units of four
+bits) follow from the operand bytes and are otherwise free. ``s_fp_split`` holds the split product
+to the whole product.
+
+Induction attempt
+~~~~~~~~~~~~~~~~~
+
+We ran k-induction with yices at length 24 on the ordering and the slot properties (seq tasks
+order_kind and slots_kind). The slot properties close, in 597 seconds on a loaded machine. The
+ordering properties do not, because the induction step finds a start state that reset never
+reaches, in which ``f_crow_read`` fails. PDR (``abc pdr``) proves both sets without further
+invariants, so ``make formal`` uses it. The induction tasks run with
+``make formal PROOFS="seq:order_kind seq:slots_kind" FORMAL_TIMEOUT=1800``. The bounded tasks
+order_bmc and slots_bmc (``abc bmc3``, depth 64, which covers two chained ops of 54 cycles) are
+kept in the same file and are not run by default.
+
 Running
 -------
 

@@ -50,14 +50,14 @@ The test command is `make ci`, which CI runs through .ci/run.
 
 | target | what it does |
 |---|---|
-| make ci | lint, test and elab |
+| make ci | lint, test, elab and formal |
 | make lint | Verilator -Wall and slang on the full-size and 4x4 builds |
 | make test | every unit testbench and every top-level test in dv/tests/tests.list |
 | make elab | Yosys reads the design at 4x4 and checks for latches, loops, undriven and multiply driven nets |
 | make model | the two Murphi models (needs the Debian package rumur), outside CI |
 | make mutants | the one-line RTL faults of dv/mutants/mutants.tsv against their tests, outside CI |
 | make synth | full-size synthesis for ASAP7 and OpenSTA at the slow corner, outside CI |
-| make formal | SymbiYosys proofs at a 2x2 array, outside CI |
+| make formal | SymbiYosys proofs at a 2x2 array and the same properties in Verilator |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, OpenSTA and the OpenROAD flow's ASAP7
 platform. The vector generators need numpy and ml-dtypes, which .ci/run installs.
@@ -85,10 +85,17 @@ the port, because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1
 state. `.ci/run` (lint, test and elab) took 6 min 42 s on an idle 8-core machine when the suite had
 37 tests. The last run, with all 41 and other jobs on the machine, took 11 min 49 s.
 
-`make formal` proves at a 2x2 array with 2 K pairs a step and 16 steps (about 7 minutes): the
-carry-save pair of every cell equals the product sum
-modulo 2^32 (k-induction, INT formats), the queue issues in order with nothing lost or doubled
-(k-induction), and the scoreboard and slot properties hold to a depth of 64 cycles (bounded).
+`make formal` proves the block's invariants at a 2x2 array with 2 K pairs a step and 16 steps,
+and it runs in CI. The carry-save pair of every cell equals the product sum modulo 2^32 in INT8
+and INT4, and the placed product sum modulo 2^WIN_W in E4M3 and E5M2 (k-induction). The queue
+issues in order with nothing lost or doubled (k-induction). No read sees a tile with a write in
+flight, and every issued op runs in its fixed slot (PDR, unbounded). k-induction closes for the
+slot properties at length 24 but not for the ordering ones, so PDR replaced the earlier 64-cycle
+bounded proof for both. The lane and placement lemmas under the carry-save proofs are checked by
+an exhaustive simulation of the harness in the same target, and every proved property also runs
+there as a concurrent assertion. The last `time make formal` took 3 min 51 s on the shared 8-core
+machine with other jobs running (load average 8 to 23), and 14 min 53 s in an earlier run at a load
+average of 25 to 38. The proof list is in the Formal proofs section of the verification plan.
 `make model` checks the two Murphi models of the memory-port protocol. `make mutants` applies each
 of the 30 rows of dv/mutants/mutants.tsv to a copy of the tree and runs its catching unit test.
 The last run killed 29 of the 30 rows (15 in control logic, 15 in the datapath). The survivor, m28 in
@@ -106,17 +113,18 @@ Work that lands with these open items. No test in the suite fails.
   Icarus are not built yet, so the design is not release-ready.
 - The coverage target is not built. The top-level testbench has cover points, but no coverage run
   has been made.
-- `make formal` and `make mutants` run outside CI, because CI must stay within ten minutes and
-  every mutant rebuilds its unit testbench (20 seconds to 6 minutes each). The ordering and slot proofs are bounded at 64 cycles, the
-  lane lemma under the carry-save proof is checked by exhaustive simulation rather than by a
-  solver, and the carry-save proof covers the INT formats only.
+- `make mutants` runs outside CI, because every mutant rebuilds its unit testbench (20 seconds to
+  6 minutes each).
+- The lane and placement lemmas under the carry-save proofs are checked by exhaustive simulation
+  of the harness rather than by a solver.
 - The FP32 overflow flag is never set, because no sum of 64 FP8 products can overflow a finite
   FP32 C (see the Arithmetic section of the interface document).
 - `i_mem_req_ready` drives the request register enable and the context updates directly. It is
   the worst path of the block (+850.5 ps before placement) and would want a skid buffer if the LSU's
   ready arrives late.
-- CI time is close to its ten-minute budget. The full-size top-level build alone takes 4 to 6
-  minutes of it.
+- CI runs past its ten-minute aim. The full-size top-level build alone takes 4 to 6 minutes of
+  it, and `make formal` adds about 4 minutes (3 min 51 s in its last run), because `make ci` runs
+  its targets one after another.
 - The synthesis flop mapping overstates sequential area, and the macro pin polarities of the
   fakeregfile wrapper are assumed from the Liberty file, which has no function.
 - The scoreboard matches an LSU request to the oldest in-flight op whose next row has that
