@@ -24,7 +24,7 @@ done
 prove_one() {
   local file=${1%%:*} task=${1#*:}
   local log=$out/${file}_$task.log dir=$out/${file}_$task
-  local start=$SECONDS rc=0 result=FAIL method=
+  local start=$SECONDS rc=0 result=FAIL method= depth frames
   rm -rf "$dir"
   (cd "$here" && timeout "$((limit + 60))" sby -f -d "$dir" "$file.sby" "$task") \
     >"$log" 2>&1 || rc=$?
@@ -37,7 +37,11 @@ prove_one() {
   elif grep -q 'engine_0 (abc pdr) returned PASS' "$log"; then
     method="PDR, unbounded"
   elif grep -q 'engine_0 (abc bmc3) returned PASS' "$log"; then
-    method="BMC, depth $(awk '$1 == "depth" {print $2; exit}' "$dir/config.sby")"
+    # bmc3 can stop early on a resource limit and still report PASS.
+    depth=$(awk '$1 == "depth" {print $2; exit}' "$dir/config.sby")
+    frames=$(grep -o 'No output asserted in [0-9]* frames' "$log" | awk '{print $5}' | tail -n 1)
+    ((${frames:-0} >= depth)) || result=FAIL
+    method="BMC, depth $depth, ${frames:-no} frames checked"
   elif grep -q 'reached cover statement' "$log"; then
     method="cover, $(grep -c 'reached cover statement' "$log") reached"
   fi
