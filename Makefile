@@ -15,7 +15,7 @@ YOSYS     ?= yosys
 
 all: ci
 
-ci: lint coverage elab
+ci: lint coverage elab formal
 
 # LINT
 lint:
