@@ -1,3 +1,54 @@
+localparam int SB_SLOTS = 8;  // memory ops in flight, twice the contexts
+localparam int MAX_READINGS = 1024;
+
+// One reading of the LSU requests seen so far. Rows of different in-flight ops may
+// interleave in any order, so a request whose address is the next row of two ops
+// keeps one reading for each until later requests, responses or done reports
+// rule all but one out.
+class mxu_tb_req_state;
+  int next_row[SB_SLOTS];
+  int open_rows[SB_SLOTS];
+  bit fault[SB_SLOTS];
+  int fault_row[SB_SLOTS];
+  cause_t fault_cause[SB_SLOTS];
+  int tag_slot[N_TAGS];  // -1 when the tag is free
+  int tag_row[N_TAGS];
+
+  function new();
+    foreach (tag_slot[n]) tag_slot[n] = -1;
+  endfunction
+
+  function mxu_tb_req_state copy();
+    copy = new();
+    copy.next_row    = next_row;
+    copy.open_rows   = open_rows;
+    copy.fault       = fault;
+    copy.fault_row   = fault_row;
+    copy.fault_cause = fault_cause;
+    copy.tag_slot    = tag_slot;
+    copy.tag_row     = tag_row;
+  endfunction
+
+  function void start(int slot, int row);
+    next_row[slot]    = row;
+    open_rows[slot]   = 0;
+    fault[slot]       = 1'b0;
+    fault_row[slot]   = 0;
+    fault_cause[slot] = '0;
+  endfunction
+
+  function string key();
+    key = "";
+    foreach (next_row[n]) begin
+      key = {key, $sformatf("%0d.%0d.%0d.%0d.%0d ", next_row[n], open_rows[n], fault[n],
+                            fault_row[n], fault_cause[n])};
+    end
+    foreach (tag_slot[n]) begin
+      if (tag_slot[n] >= 0) key = {key, $sformatf("%0d:%0d.%0d ", n, tag_slot[n], tag_row[n])};
+    end
+  endfunction
+endclass
+
 class mxu_tb_scoreboard;
   mxu_ref_model model;
   mxu_tb_lsu lsu;
@@ -8,8 +59,8 @@ class mxu_tb_scoreboard;
 
   mxu_tb_op result_q[$];  // READC and CSRR, due one cycle after issue
   mxu_tb_op mem_q[$];  // issued memory ops without a done report
-  mxu_tb_op tag_op[N_TAGS];
-  int tag_row[N_TAGS];
+  mxu_tb_op slot_op[SB_SLOTS];
+  mxu_tb_req_state readings[$];
   bit check_addr[addr_t];
   int freeze_cycle = -1;  // first fault response since the freeze last lifted
   bit trap_open;  // trap pulsed and no flush after it yet
@@ -24,11 +75,13 @@ class mxu_tb_scoreboard;
   int traps;
   int fault_dones;
   int compared_rows;
+  int shared_requests;  // requests that were the next row of two ops
 
   function new(mxu_ref_model model, mxu_tb_lsu lsu);
     this.model = model;
     this.lsu   = lsu;
     foreach (last_c_write[n]) last_c_write[n] = -1000;
+    reset_readings();
   endfunction
 
   function void error(string message);
@@ -111,6 +164,14 @@ class mxu_tb_scoreboard;
 
     model.issued(op.u);
     if (op.is_mem()) begin
+      int slot = -1;
+      foreach (slot_op[n]) if (slot < 0 && slot_op[n] == null) slot = n;
+      if (slot < 0) begin
+        error($sformatf("%s issued with %0d memory ops in flight", op.show(), SB_SLOTS));
+      end else begin
+        slot_op[slot] = op;
+        foreach (readings[n]) readings[n].start(slot, int'(op.u.row));
+      end
       op.next_row = int'(op.u.row);
       mem_q.push_back(op);
     end
@@ -118,101 +179,181 @@ class mxu_tb_scoreboard;
   endfunction
 
   // LSU REQUEST
+  // Rows of one op go out in increasing order from its start row. The interface
+  // leaves the order between ops free, so every op whose next row has the
+  // address is a candidate.
   function void request(mem_req_t q);
-    mxu_tb_op op;
-    int row;
-    foreach (mem_q[n]) begin
-      if (op == null && mem_q[n].next_row < ROWS && (mem_q[n].u.op == OP_STORE) == q.write &&
-          row_addr(
-              mem_q[n].u, mem_q[n].next_row
-          ) == q.addr) begin
-        op = mem_q[n];
+    mxu_tb_req_state matched[$];
+    mxu_tb_req_state address_only[$];
+    if (q.write) check_addr[q.addr] = 1'b1;
+    foreach (readings[h]) begin
+      foreach (slot_op[s]) begin
+        mxu_tb_op op = slot_op[s];
+        int row = readings[h].next_row[s];
+        mxu_tb_req_state next;
+        if (op == null || row >= ROWS || (op.u.op == OP_STORE) != q.write) continue;
+        if (row_addr(op.u, row) != q.addr) continue;
+        next = readings[h].copy();
+        next.tag_slot[q.tag] = s;
+        next.tag_row[q.tag]  = row;
+        next.next_row[s]++;
+        next.open_rows[s]++;
+        if (!q.write || write_matches(op, row, q.data)) matched.push_back(next);
+        else address_only.push_back(next);
       end
-    end
-    if (op == null) begin
-      string kind = "read";
-      if (q.write) kind = "write";
-      error($sformatf("%s request at 0x%0h matches no row of an issued LOAD or STORE", kind, q.addr
-            ));
-      return;
     end
 
-    row = op.next_row;
-    if (q.write) begin
-      row_data_t known;
-      row_data_t expected = model.get_row_mask(int'(op.u.tile), row, known);
-      if (!mxu_ref_model::row_matches(expected, known, q.data)) begin
-        error($sformatf("%s row %0d write data differs from the model", op.show(), row));
-      end
-      check_addr[q.addr] = 1'b1;
+    if (matched.size() == 0 && address_only.size() > 0) begin
+      error($sformatf("write request at 0x%0h: data differs from the model", q.addr));
+      matched = address_only;
     end
-    tag_op[q.tag]  = op;
-    tag_row[q.tag] = row;
-    op.next_row++;
-    op.open_rows++;
+    if (matched.size() == 0) begin
+      error($sformatf("%s request at 0x%0h is not the next row of an issued LOAD or STORE",
+                      q.write ? "write" : "read", q.addr));
+      return;
+    end
+    if (matched.size() > readings.size()) shared_requests++;
+    take_readings(matched, $sformatf("request at 0x%0h", q.addr));
+  endfunction
+
+  // Keeps the distinct readings, within the limit
+  function void take_readings(mxu_tb_req_state next_q[$], string event_name);
+    readings.delete();
+    if (next_q.size() == 1) begin
+      readings.push_back(next_q[0]);
+    end else begin
+      bit seen[string];
+      foreach (next_q[h]) begin
+        string key = next_q[h].key();
+        if (!seen.exists(key)) begin
+          seen[key] = 1'b1;
+          readings.push_back(next_q[h]);
+        end
+      end
+    end
+    if (readings.size() > MAX_READINGS) begin
+      error($sformatf("%s leaves %0d readings of the request order, more than %0d", event_name,
+                      readings.size(), MAX_READINGS));
+      readings = readings[0:MAX_READINGS-1];
+    end
+    foreach (slot_op[s]) begin
+      if (slot_op[s] == null) continue;
+      slot_op[s].next_row  = readings[0].next_row[s];
+      slot_op[s].open_rows = readings[0].open_rows[s];
+    end
+  endfunction
+
+  function void reset_readings();
+    mxu_tb_req_state fresh = new();
+    readings.delete();
+    readings.push_back(fresh);
+  endfunction
+
+  function bit write_matches(mxu_tb_op op, int row, row_data_t data);
+    row_data_t known;
+    row_data_t expected = model.get_row_mask(int'(op.u.tile), row, known);
+    return mxu_ref_model::row_matches(expected, known, data);
   endfunction
 
   // LSU RESPONSE
   function void response(mem_rsp_t r);
-    mxu_tb_op op = tag_op[r.tag];
-    int row = tag_row[r.tag];
-    if (op == null) begin
+    mxu_tb_req_state next_q[$];
+    if (r.fault && freeze_cycle < 0) freeze_cycle = cycle;
+    foreach (readings[h]) begin
+      mxu_tb_req_state next;
+      int s = readings[h].tag_slot[r.tag];
+      int row = readings[h].tag_row[r.tag];
+      if (s < 0) continue;
+      next = readings[h].copy();
+      next.tag_slot[r.tag] = -1;
+      next.open_rows[s]--;
+      if (r.fault && (!next.fault[s] || row < next.fault_row[s])) begin
+        next.fault_row[s]   = row;
+        next.fault_cause[s] = r.cause;
+      end
+      if (r.fault) next.fault[s] = 1'b1;
+      slot_op[s].last_rsp_cycle = cycle;
+      next_q.push_back(next);
+    end
+    if (next_q.size() == 0) begin
       error($sformatf("response with tag %0d that no request holds", r.tag));
       return;
     end
-    tag_op[r.tag] = null;
-    op.open_rows--;
-    op.last_rsp_cycle = cycle;
-    if (r.fault) begin
-      if (!op.fault || row_idx_t'(row) < op.fault_row) begin
-        op.fault_row   = row_idx_t'(row);
-        op.fault_cause = r.cause;
-      end
-      op.fault = 1'b1;
-      if (freeze_cycle < 0) freeze_cycle = cycle;
-    end
+    take_readings(next_q, $sformatf("response with tag %0d", r.tag));
   endfunction
 
   // MEMORY DONE
   function void mem_done(mxu_tb_op op, mem_done_t d);
+    mxu_tb_req_state next_q[$];
     mem_done_t expected;
     int found = -1;
+    int slot = -1;
     dones++;
     foreach (mem_q[n]) begin
       if (mem_q[n] == op) found = n;
     end
-    if (op == null || found < 0) begin
+    foreach (slot_op[s]) begin
+      if (op != null && slot_op[s] == op) slot = s;
+    end
+    if (op == null || found < 0 || slot < 0) begin
       error($sformatf("done report for id %0d, which has no LOAD or STORE in flight", d.id));
       return;
     end
-    if (op.next_row < ROWS || op.open_rows > 0) begin
-      error($sformatf(
-            "%s reported done with %0d rows not requested and %0d not answered",
-            op.show(),
-            ROWS - op.next_row,
-            op.open_rows
-            ));
+
+    foreach (readings[h]) begin
+      if (readings[h].next_row[slot] == ROWS && readings[h].open_rows[slot] == 0 &&
+          done_report(op, readings[h], slot) == d) begin
+        next_q.push_back(readings[h]);
+      end
+    end
+    if (next_q.size() == 0) begin
+      mxu_tb_req_state first = readings[0];
+      if (first.next_row[slot] < ROWS || first.open_rows[slot] > 0) begin
+        error($sformatf(
+              "%s reported done with %0d rows not requested and %0d not answered",
+              op.show(),
+              ROWS - first.next_row[slot],
+              first.open_rows[slot]
+              ));
+      end else begin
+        expected = done_report(op, first, slot);
+        error($sformatf(
+              "%s done report fault %0d row %0d cause %0d, expected %0d %0d %0d",
+              op.show(),
+              d.fault,
+              d.row,
+              d.cause,
+              expected.fault,
+              expected.row,
+              expected.cause
+              ));
+      end
+      next_q = readings;
     end
 
-    expected.id    = op.u.id;
-    expected.fault = op.fault;
-    expected.row   = op.fault ? op.fault_row : '0;
-    expected.cause = op.fault ? op.fault_cause : '0;
-    if (d != expected) begin
-      error($sformatf(
-            "%s done report fault %0d row %0d cause %0d, expected %0d %0d %0d",
-            op.show(),
-            d.fault,
-            d.row,
-            d.cause,
-            expected.fault,
-            expected.row,
-            expected.cause
-            ));
+    // The op leaves every reading, and readings that differed only in it merge.
+    expected       = done_report(op, next_q[0], slot);
+    op.fault       = expected.fault;
+    op.fault_row   = expected.row;
+    op.fault_cause = expected.cause;
+    slot_op[slot]  = null;
+    foreach (next_q[h]) begin
+      next_q[h].start(slot, ROWS);
+      foreach (next_q[h].tag_slot[t]) begin
+        if (next_q[h].tag_slot[t] == slot) next_q[h].tag_slot[t] = -1;
+      end
     end
+    take_readings(next_q, $sformatf("done report of %s", op.show()));
     if (expected.fault) fault_dones++;
     model.mem_done(expected);
     mem_q.delete(found);
+  endfunction
+
+  function mem_done_t done_report(mxu_tb_op op, mxu_tb_req_state state, int slot);
+    done_report.id    = op.u.id;
+    done_report.fault = state.fault[slot];
+    done_report.row   = state.fault[slot] ? row_idx_t'(state.fault_row[slot]) : '0;
+    done_report.cause = state.fault[slot] ? state.fault_cause[slot] : '0;
   endfunction
 
   // TRAP
@@ -291,7 +432,8 @@ class mxu_tb_scoreboard;
   function void reset();
     mem_q.delete();
     result_q.delete();
-    foreach (tag_op[n]) tag_op[n] = null;
+    foreach (slot_op[n]) slot_op[n] = null;
+    reset_readings();
     freeze_cycle   = -1;
     trap_open      = 1'b0;
     last_mma_issue = -1000;
