@@ -31,12 +31,21 @@ as a second thread that pushes micro-ops and waits on the loop.
   Responses to requests taken before a reset are still sent, as a real LSU would, and the unit
   must drop them.
 - The scoreboard feeds the reference model every issue and done report in the order the unit
-  shows them. It matches every LSU request to the oldest issued LOAD or STORE whose next row has
-  that address, and from the responses it computes the fault, restart row and cause that the done
-  report must carry. Results are due exactly one cycle after the issue of their READC or CSRR and
+  shows them. It holds every LSU request to the request order of the interface: each LOAD or
+  STORE sends its rows in increasing order from its start row, and rows of different ops in
+  flight may interleave in any order. When a request is the next row of two ops at once (two
+  LOADs from one base, for example), the scoreboard keeps one reading of the request stream for
+  each and drops a reading as soon as a later request, response or done report contradicts it.
+  From the responses it computes the fault, restart row and cause that the done report must
+  carry. Results are due exactly one cycle after the issue of their READC or CSRR and
   are compared on the bytes the model knows. At the end of each test every tile is stored to
   memory and FFLAGS is read, and every memory row written by the test or the unit is compared
   with the model.
+- The coverage object ``mxu_tb_cov`` samples the covergroups of the test plan. The scoreboard
+  calls it at every issue (before the model takes the op) and every done report, and the loop
+  calls it once a cycle with the port samples. Hazard waits are derived by applying the issue
+  rules of the specification to the ops seen at the ports, and FP classes and flags come from the
+  model's tiles. No RTL signal is read.
 
 Checks made in every test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -58,8 +67,8 @@ Checks made in every test
      - memory order
    * - CSRR and CSRW issue with no older memory op incomplete and no MMA before its t+21
      - issue and completion
-   * - every LOAD and STORE sends rows start..15 in increasing order at base + r x stride, and
-       store data equals the model's tile row
+   * - every LOAD and STORE sends rows start..15 in increasing order at base + r x stride, rows
+       of different ops interleave in any order, and store data equals the model's tile row
      - micro-ops, LSU contract
    * - each done report follows its last response and carries the lowest faulting row and its cause
      - faults, trap and replay
@@ -154,37 +163,109 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
      - STOREs with stride 0 and 32 under reordered responses, and a stride-32 STORE faulting on
        row 9
      - overlapping rows, highest row wins, restart of an overlapping STORE
+   * - order_two_loads
+     - pairs of LOADs from one base (same stride, strides 64 and 128, start rows 0 and 8, stride 0
+       beside stride 64, an input tile beside a C tile), and three LOADs from one base with one
+       access to a shared row faulting
+     - requests that are the next row of two ops, fault attribution among them
+   * - order_load_store
+     - a LOAD, a STORE and a LOAD on one base with equal and with different strides, a STORE of a C
+       tile followed by LOADs from its base, and the STORE faulting on row 3
+     - memory order on one address, replay of the STORE before the younger LOAD
 
 Cover points
 ~~~~~~~~~~~~
 
-The interface carries these cover properties. They are read from the coverage data of the
-regression, and each must be hit at least once. The regression has not yet been run with coverage,
-so the table gives the tests meant to hit each point.
+The cover points are the covergroups of ``mxu_tb_cov`` and the cover properties of the testbench
+interface. Every bin must be hit at least once over the regression, or be listed with its reason
+in ``dv/tests/cover_waivers.txt``. Covergroups use plain crosses only, because Verilator ignores
+``binsof`` and returns 0 from ``get_coverage()``. The counts are therefore read from the coverage
+data files by ``dv/scripts/cover_points.py``.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
-     - Hit by
-   * - flush with an offered op
-     - flush_offer, fault_soak
-   * - flush with a fault response
-     - flush_fault
-   * - flush in an issue cycle
-     - flush_issue
-   * - op offered to a full queue
-     - busy_97, flush_offer
-   * - request held by backpressure
-     - rand_int8, rand_int, fault_soak
-   * - request taken in a response cycle
-     - load_bw, rand_int8
-   * - trap, faulted done report
-     - fault tests
-   * - done report in an issue cycle
-     - dbuf_stream, rand_int8
-   * - reset ends with the LSU busy
-     - reset_mid
+     - Sampled
+     - Bins
+   * - ``cg_op``
+     - every issue
+     - each op code, reserved included
+   * - ``cg_mma``
+     - every MMA issue
+     - format x A signedness x B signedness, format x CFG.GATE_EN
+   * - ``cg_mem``
+     - every LOAD and STORE issue
+     - kind x tile class (input, C, reserved), kind x start row (0, 1 to 14, 15), stride (0,
+       below 64, 64, above 64, negative)
+   * - ``cg_chain``
+     - the issue after an INT MMA
+     - INT8 and INT4 x outcome: continued, format change, other C, gap, READC or STORE of its C
+       next
+   * - ``cg_wait``
+     - every cycle in which the oldest queued op waits and no freeze holds
+     - WAR on an operand tile, LOAD pending on A, B or C, STORE pending, STORE behind a LOAD, C not
+       yet visible
+   * - ``cg_fault``
+     - every faulted done report
+     - kind, restart row (0, 1 to 14, 15) x a dependent op queued or not
+   * - ``cg_trap``
+     - a trap after two or more faulted ops
+     - older op reported done first, younger first
+   * - ``cg_flush``
+     - every flush
+     - no fault, before the trap, in the trap cycle, after the trap; in an issue cycle, in the
+       cycle after one, with ops queued, with the queue empty; with and without an offered op
+   * - ``cg_port``
+     - every cycle out of reset
+     - op offered to a full queue, request held by backpressure, tags in flight (below 16, 16 to
+       31, 32), memory ops in flight (0, 1 to 3, 4)
+   * - ``cg_fp_operand``
+     - every FP MMA issue
+     - format x operand x FP8 class present (zero, subnormal, normal, largest finite, infinity,
+       NaN)
+   * - ``cg_fp_c``
+     - every FP MMA issue
+     - FP32 class present in C (zero, subnormal, normal, infinity, quiet NaN, signalling NaN)
+   * - ``cg_fp_flags``
+     - every FP MMA issue
+     - format x inexact x invalid, as the op sets them
+   * - ``cg_reset``
+     - first cycle of every reset
+     - LSU idle or holding requests
+   * - ``cg_reset_exit``
+     - first cycle after every reset
+     - op offered or not, ``i_mem_idle`` high or low
+   * - ``c_flush_with_offer``
+     - cover property
+     - flush with an offered op
+   * - ``c_flush_with_fault``
+     - cover property
+     - flush with a fault response
+   * - ``c_flush_with_issue``
+     - cover property
+     - flush in an issue cycle
+   * - ``c_queue_full``
+     - cover property
+     - op offered to a full queue
+   * - ``c_req_backpressure``
+     - cover property
+     - request held by backpressure
+   * - ``c_req_with_rsp``
+     - cover property
+     - request taken in a response cycle
+   * - ``c_trap``
+     - cover property
+     - trap
+   * - ``c_done_fault``
+     - cover property
+     - faulted done report
+   * - ``c_done_with_issue``
+     - cover property
+     - done report in an issue cycle
+   * - ``c_req_while_lsu_busy_after_reset``
+     - cover property
+     - reset ends with the LSU busy
 
 Results
 -------

@@ -69,6 +69,7 @@ class mxu_tb_env;
       cycle++;
       sb.cycle = cycle;
       step();
+      sb.cov.sample(this);
       drive();
       ->tick;
     end

@@ -139,6 +139,8 @@ package mxu_tb_pkg;
 
   `include "mxu_tb_core.svh"
 
+  `include "mxu_tb_cov.svh"
+
   `include "mxu_tb_scoreboard.svh"
 
   `include "mxu_tb_env.svh"

@@ -19,7 +19,7 @@ class mxu_tb_req_state;
   endfunction
 
   function mxu_tb_req_state copy();
-    copy = new();
+    copy             = new();
     copy.next_row    = next_row;
     copy.open_rows   = open_rows;
     copy.fault       = fault;
@@ -40,8 +40,17 @@ class mxu_tb_req_state;
   function string key();
     key = "";
     foreach (next_row[n]) begin
-      key = {key, $sformatf("%0d.%0d.%0d.%0d.%0d ", next_row[n], open_rows[n], fault[n],
-                            fault_row[n], fault_cause[n])};
+      key = {
+        key,
+        $sformatf(
+            "%0d.%0d.%0d.%0d.%0d ",
+            next_row[n],
+            open_rows[n],
+            fault[n],
+            fault_row[n],
+            fault_cause[n]
+        )
+      };
     end
     foreach (tag_slot[n]) begin
       if (tag_slot[n] >= 0) key = {key, $sformatf("%0d:%0d.%0d ", n, tag_slot[n], tag_row[n])};
@@ -59,6 +68,7 @@ class mxu_tb_scoreboard;
 
   mxu_tb_op result_q[$];  // READC and CSRR, due one cycle after issue
   mxu_tb_op mem_q[$];  // issued memory ops without a done report
+  mxu_tb_cov cov;
   mxu_tb_op slot_op[SB_SLOTS];
   mxu_tb_req_state readings[$];
   bit check_addr[addr_t];
@@ -80,6 +90,7 @@ class mxu_tb_scoreboard;
   function new(mxu_ref_model model, mxu_tb_lsu lsu);
     this.model = model;
     this.lsu   = lsu;
+    cov        = new(model);
     foreach (last_c_write[n]) last_c_write[n] = -1000;
     reset_readings();
   endfunction
@@ -162,6 +173,7 @@ class mxu_tb_scoreboard;
       default: ;
     endcase
 
+    cov.issued(op, cycle);
     model.issued(op.u);
     if (op.is_mem()) begin
       int slot = -1;
@@ -195,7 +207,7 @@ class mxu_tb_scoreboard;
         if (row_addr(op.u, row) != q.addr) continue;
         next = readings[h].copy();
         next.tag_slot[q.tag] = s;
-        next.tag_row[q.tag]  = row;
+        next.tag_row[q.tag] = row;
         next.next_row[s]++;
         next.open_rows[s]++;
         if (!q.write || write_matches(op, row, q.data)) matched.push_back(next);
@@ -208,8 +220,11 @@ class mxu_tb_scoreboard;
       matched = address_only;
     end
     if (matched.size() == 0) begin
-      error($sformatf("%s request at 0x%0h is not the next row of an issued LOAD or STORE",
-                      q.write ? "write" : "read", q.addr));
+      error($sformatf(
+            "%s request at 0x%0h is not the next row of an issued LOAD or STORE",
+            q.write ? "write" : "read",
+            q.addr
+            ));
       return;
     end
     if (matched.size() > readings.size()) shared_requests++;
@@ -232,8 +247,12 @@ class mxu_tb_scoreboard;
       end
     end
     if (readings.size() > MAX_READINGS) begin
-      error($sformatf("%s leaves %0d readings of the request order, more than %0d", event_name,
-                      readings.size(), MAX_READINGS));
+      error($sformatf(
+            "%s leaves %0d readings of the request order, more than %0d",
+            event_name,
+            readings.size(),
+            MAX_READINGS
+            ));
       readings = readings[0:MAX_READINGS-1];
     end
     foreach (slot_op[s]) begin
@@ -301,8 +320,9 @@ class mxu_tb_scoreboard;
     end
 
     foreach (readings[h]) begin
-      if (readings[h].next_row[slot] == ROWS && readings[h].open_rows[slot] == 0 &&
-          done_report(op, readings[h], slot) == d) begin
+      if (readings[h].next_row[slot] == ROWS && readings[h].open_rows[slot] == 0 && done_report(
+              op, readings[h], slot
+          ) == d) begin
         next_q.push_back(readings[h]);
       end
     end
@@ -345,6 +365,7 @@ class mxu_tb_scoreboard;
     end
     take_readings(next_q, $sformatf("done report of %s", op.show()));
     if (expected.fault) fault_dones++;
+    cov.mem_done(op, expected);
     model.mem_done(expected);
     mem_q.delete(found);
   endfunction
