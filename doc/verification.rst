@@ -172,6 +172,15 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
      - a LOAD, a STORE and a LOAD on one base with equal and with different strides, a STORE of a C
        tile followed by LOADs from its base, and the STORE faulting on row 3
      - memory order on one address, replay of the STORE before the younger LOAD
+   * - cover_all_tags
+     - six LOADs under an LSU latency of 60 to 90 cycles
+     - all 32 tags in flight, no tag reused while outstanding
+   * - cover_reserved_tiles
+     - LOAD and STORE of tiles 12 to 15 at several start rows between ordinary ops
+     - reserved tiles issue and have no other effect
+   * - cover_flush_trap
+     - a LOAD faulting on row 15, with a flush placed 0 to 9 cycles after the faulting response
+     - a flush in the trap cycle keeps the freeze
 
 Cover points
 ~~~~~~~~~~~~

@@ -11,4 +11,5 @@ dv/tb/tests/mxu_fp_tests.sv
 dv/tb/tests/mxu_csr_tests.sv
 dv/tb/tests/mxu_replay_tests.sv
 dv/tb/tests/mxu_order_tests.sv
+dv/tb/tests/mxu_cover_tests.sv
 dv/tb/tb_top.sv

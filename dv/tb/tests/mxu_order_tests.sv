@@ -17,7 +17,8 @@ package mxu_tb_order_tests_pkg;
 
     // Known bytes over the whole region, so every stride reads data the model knows
     function void fill_region(int round);
-      for (int r = 0; r < 256; r++) env.mem_write(region(round) + addr_t'(r * ROW_BYTES), rand_row());
+      for (int r = 0; r < 256; r++)
+      env.mem_write(region(round) + addr_t'(r * ROW_BYTES), rand_row());
     endfunction
 
     function void use_tiles(int c, int a, int b);
