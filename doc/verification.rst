@@ -163,6 +163,22 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
      - STOREs with stride 0 and 32 under reordered responses, and a stride-32 STORE faulting on
        row 9
      - overlapping rows, highest row wins, restart of an overlapping STORE
+   * - fp_random, fp_vectors
+     - random FP8 MMAs in both formats, and every case of the generated vector files run through
+       the unit
+     - FP8 products, exact sums, rounding, special values and flags
+   * - fp_gating, fp_format_switch
+     - a zero first K-slice after a non-zero FP op with gating off and on, and INT to FP to INT on
+       one C in the middle of a chain
+     - identical results and timing with gating, chain breaks on a format change
+   * - csr_reset, csr_access, csr_fflags, csr_order
+     - register values after reset, access to every register and read-only field, sticky flags,
+       and CSR ops behind older work
+     - registers, CSR issue order
+   * - replay_flush_early, replay_war_short, replay_store_load, replay_two_faults_younger_first
+     - the protocol-model counterexamples replayed at the ports
+     - flush before the trap, WAR with the shortest LSU latency, STORE then LOAD of one row set,
+       two faults with the younger first
    * - order_two_loads
      - pairs of LOADs from one base (same stride, strides 64 and 128, start rows 0 and 8, stride 0
        beside stride 64, an input tile beside a C tile), and three LOADs from one base with one
@@ -279,11 +295,13 @@ data files by ``dv/scripts/cover_points.py``.
 Results
 -------
 
-The suite was run on the full-size design with the seeds of the test list, each test in under
-80 seconds of wall time with six running at once. Fifteen tests pass. The other five fail in their
-first LOAD after power-on, where the unit sends row 0 again with the same tag in every cycle. This
-depends on the random register values at power-on, and all five pass when started from other
-initial values (``+verilator+seed+1``). They stay in the suite and in the known-issues list.
+The last run covered every top-level test of the test list (37 tests) at its listed seed, on the
+full-size design built with ``--coverage-user``, three tests at a time. Every test passed, and the
+known-issues list is empty. ``dv/scripts/cover_points.py`` read the 37 data files and found 194
+bins, of which 192 were hit and 2 are waived (E4M3 has no infinity). The run was made with the
+commands under Running rather than through a make target, and the figures below come from it.
+The unit testbenches were not part of it, because they carry no cover points, and the script
+does not read line or branch coverage of the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -293,7 +311,7 @@ initial values (``+verilator+seed+1``). They stay in the suite and in the known-
      - Measured
    * - MMA issue to STORE or READC of its C, every format, at once and late
      - 22 cycles at most
-     - 22 cycles (latency_22, initial values from ``+verilator+seed+1``)
+     - 22 cycles (latency_22)
    * - array busy, 512-op random MMA mix
      - at least 97%
      - 100.0% (busy_97)
@@ -322,6 +340,19 @@ The test list gives each test and its seed. A test is built and run from the rep
    verilator --binary --timing --assert -Wno-fatal -j 8 --top-module tb_top \
      -f rtl/mxu.f -f dv/tb/tb.f -Mdir build/top
    build/top/Vtb_top +TEST=smoke_int8 +SEED=1 +verilator+rand+reset+2 +verilator+seed+1
+
+For the cover points the same build takes ``--coverage-user``, and each run writes its own data
+file, which the script then reads (it also takes a folder of data files):
+
+::
+
+   build/top/Vtb_top +TEST=smoke_int8 +SEED=1 +verilator+rand+reset+2 +verilator+seed+1 \
+     +verilator+coverage+file+build/cover/smoke_int8.dat
+   python3 dv/scripts/cover_points.py build/cover
+
+The script merges the counts by bin and prints every bin with its count. It fails on a missing
+or unreadable data file, a point of the plan that is not in the data or the reverse, a zero bin
+without a waiver, and a waiver that matches no bin.
 
 ``+TRACE`` prints every port event, one line each. Tests that fail stay in the suite and are listed,
 each with a reason, in the known-issues list beside the test list.

@@ -119,8 +119,9 @@ Work that lands with these open items. No test in the suite fails.
   minutes of it.
 - The synthesis flop mapping overstates sequential area, and the macro pin polarities of the
   fakeregfile wrapper are assumed from the Liberty file, which has no function.
-- The scoreboard matches an LSU request to the oldest in-flight op whose next row has that
-  address. Two in-flight ops with the same next-row address would confuse it.
+- When two in-flight ops share a next-row address, the scoreboard keeps one reading of the request
+  stream per possible owner and fails the test above 1,024 readings. Two stride-0 LOADs from one
+  base in flight together reach that limit, and no test of the suite does.
 - The FP vector generator and the reference model share an author. They use different arithmetic
   (fractions against wide integers), but are not fully independent.
 - The Murphi models leave out the C tiles, drains, chains, READC, ZERO, CSR ops and request
