@@ -32,10 +32,12 @@ as a second thread that pushes micro-ops and waits on the loop.
   must drop them.
 - The scoreboard feeds the reference model every issue and done report in the order the unit
   shows them. It holds every LSU request to the request order of the interface: each LOAD or
-  STORE sends its rows in increasing order from its start row, and rows of different ops in
-  flight may interleave in any order. When a request is the next row of two ops at once (two
-  LOADs from one base, for example), the scoreboard keeps one reading of the request stream for
-  each and drops a reading as soon as a later request, response or done report contradicts it.
+  STORE sends its rows in increasing order from its start row. The interface gives no order
+  between the rows of different ops, so they may interleave in any way. When a request is the next row of two ops at once (two
+  LOADs from one base, for example), the scoreboard gives it to the older op and goes back to try
+  the other owner only when a later request, response or done report contradicts that choice. A
+  test fails if no owner choice explains the port events, or if the search takes more than
+  100,000 steps for one event.
   From the responses it computes the fault, restart row and cause that the done report must
   carry. Results are due exactly one cycle after the issue of their READC or CSRR and
   are compared on the bytes the model knows. At the end of each test every tile is stored to

@@ -1,10 +1,26 @@
 localparam int SB_SLOTS = 8;  // memory ops in flight, twice the contexts
-localparam int MAX_READINGS = 1024;
+localparam int SEARCH_LIMIT = 100000;  // state steps per port event
 
-// One reading of the LSU requests seen so far. Rows of different in-flight ops may
-// interleave in any order, so a request whose address is the next row of two ops
-// keeps one reading for each until later requests, responses or done reports
-// rule all but one out.
+typedef enum int {
+  REQ_EV_ISSUE,
+  REQ_EV_REQUEST,
+  REQ_EV_RESPONSE,
+  REQ_EV_DONE
+} req_event_e;
+
+// A port event that bears on which op and row each LSU request belongs to
+class mxu_tb_req_event;
+  req_event_e kind;
+  int slot;  // issue and done
+  int row;  // start row of an issue
+  mem_req_t q;
+  mem_rsp_t r;
+  mem_done_t d;
+  mxu_tb_op ops[SB_SLOTS];  // ops in flight at a request
+  bit data_ok[SB_SLOTS][ROWS];  // write data equals the model's row
+endclass
+
+// Request tracking state: progress and faults of each op, owner of each tag
 class mxu_tb_req_state;
   int next_row[SB_SLOTS];
   int open_rows[SB_SLOTS];
@@ -70,7 +86,11 @@ class mxu_tb_scoreboard;
   mxu_tb_op mem_q[$];  // issued memory ops without a done report
   mxu_tb_cov cov;
   mxu_tb_op slot_op[SB_SLOTS];
-  mxu_tb_req_state readings[$];
+  mxu_tb_req_state base;  // state before the first logged event
+  mxu_tb_req_event log[$];  // events since the memory port was last empty
+  mxu_tb_req_state path[$];  // state after each logged event
+  int choice[$];  // candidate taken at each logged request
+  bit dead_end[string];  // states from which the rest of the log cannot be met
   bit check_addr[addr_t];
   int freeze_cycle = -1;  // first fault response since the freeze last lifted
   bit trap_open;  // trap pulsed and no flush after it yet
@@ -92,7 +112,7 @@ class mxu_tb_scoreboard;
     this.lsu   = lsu;
     cov        = new(model);
     foreach (last_c_write[n]) last_c_write[n] = -1000;
-    reset_readings();
+    restart_log();
   endfunction
 
   function void error(string message);
@@ -181,8 +201,12 @@ class mxu_tb_scoreboard;
       if (slot < 0) begin
         error($sformatf("%s issued with %0d memory ops in flight", op.show(), SB_SLOTS));
       end else begin
+        mxu_tb_req_event e = new();
+        e.kind = REQ_EV_ISSUE;
+        e.slot = slot;
+        e.row = int'(op.u.row);
         slot_op[slot] = op;
-        foreach (readings[n]) readings[n].start(slot, int'(op.u.row));
+        void'(extend(e));
       end
       op.next_row = int'(op.u.row);
       mem_q.push_back(op);
@@ -190,82 +214,190 @@ class mxu_tb_scoreboard;
     if (op.has_result()) result_q.push_back(op);
   endfunction
 
-  // LSU REQUEST
-  // Rows of one op go out in increasing order from its start row. The interface
-  // leaves the order between ops free, so every op whose next row has the
-  // address is a candidate.
-  function void request(mem_req_t q);
-    mxu_tb_req_state matched[$];
-    mxu_tb_req_state address_only[$];
-    if (q.write) check_addr[q.addr] = 1'b1;
-    foreach (readings[h]) begin
-      foreach (slot_op[s]) begin
-        mxu_tb_op op = slot_op[s];
-        int row = readings[h].next_row[s];
-        mxu_tb_req_state next;
-        if (op == null || row >= ROWS || (op.u.op == OP_STORE) != q.write) continue;
-        if (row_addr(op.u, row) != q.addr) continue;
-        next = readings[h].copy();
-        next.tag_slot[q.tag] = s;
-        next.tag_row[q.tag] = row;
+  // REQUEST ORDER
+  // Rows of one op go out in increasing order from its start row, and the interface
+  // leaves the order between ops free. A request that is the next row of two ops
+  // has two readings. We keep one reading of the whole log that meets every event
+  // (the oldest op first where there is a choice) and search the other choices only
+  // when a later event contradicts it.
+  function mxu_tb_req_state now();
+    return path.size() > 0 ? path[$] : base;
+  endfunction
+
+  function void restart_log();
+    base = new();
+    log.delete();
+    path.delete();
+    choice.delete();
+    dead_end.delete();
+  endfunction
+
+  // Slots that can own the request in this state, oldest op first
+  function void candidates(mxu_tb_req_state state, mxu_tb_req_event e, output int slots[$]);
+    slots.delete();
+    foreach (e.ops[s]) begin
+      int row = state.next_row[s];
+      if (e.ops[s] == null || row >= ROWS || (e.ops[s].u.op == OP_STORE) != e.q.write) continue;
+      if (row_addr(e.ops[s].u, row) != e.q.addr || (e.q.write && !e.data_ok[s][row])) continue;
+      slots.push_back(s);
+    end
+    slots.sort() with (e.ops[item].issue_cycle);
+  endfunction
+
+  function int options(mxu_tb_req_state state, mxu_tb_req_event e);
+    int slots[$];
+    if (e.kind != REQ_EV_REQUEST) return 1;
+    candidates(state, e, slots);
+    return slots.size();
+  endfunction
+
+  // The state after the event with the given choice, or null if the event contradicts it
+  function mxu_tb_req_state apply(mxu_tb_req_state state, mxu_tb_req_event e, int pick);
+    mxu_tb_req_state next;
+    case (e.kind)
+      REQ_EV_ISSUE: begin
+        next = state.copy();
+        next.start(e.slot, e.row);
+      end
+      REQ_EV_REQUEST: begin
+        int slots[$];
+        int s;
+        candidates(state, e, slots);
+        if (pick >= slots.size()) return null;
+        s    = slots[pick];
+        next = state.copy();
+        next.tag_slot[e.q.tag] = s;
+        next.tag_row[e.q.tag] = next.next_row[s];
         next.next_row[s]++;
         next.open_rows[s]++;
-        if (!q.write || write_matches(op, row, q.data)) matched.push_back(next);
-        else address_only.push_back(next);
+      end
+      REQ_EV_RESPONSE: begin
+        int s = state.tag_slot[e.r.tag];
+        int row = state.tag_row[e.r.tag];
+        if (s < 0) return null;
+        next = state.copy();
+        next.tag_slot[e.r.tag] = -1;
+        next.open_rows[s]--;
+        if (e.r.fault && (!next.fault[s] || row < next.fault_row[s])) begin
+          next.fault_row[s]   = row;
+          next.fault_cause[s] = e.r.cause;
+        end
+        if (e.r.fault) next.fault[s] = 1'b1;
+      end
+      REQ_EV_DONE: begin
+        if (state.next_row[e.slot] != ROWS || state.open_rows[e.slot] != 0) return null;
+        if (done_report(e.d.id, state, e.slot) != e.d) return null;
+        next = state.copy();
+        next.start(e.slot, ROWS);
+      end
+      default: ;
+    endcase
+    return next;
+  endfunction
+
+  // Appends the event and finds a reading of the log that meets it. Returns 0, with
+  // the log unchanged, when no reading does.
+  function bit extend(mxu_tb_req_event e);
+    mxu_tb_req_state kept_path[$] = path;
+    int kept_choice[$] = choice;
+    int last;
+    int k;
+    int pick = 0;
+    int steps = 0;
+
+    log.push_back(e);
+    last = log.size() - 1;
+    k    = last;
+    while (k <= last) begin
+      mxu_tb_req_state state = (k == 0) ? base : path[k-1];
+      mxu_tb_req_state next = null;
+      int count = options(state, log[k]);
+      for (; pick < count && next == null; pick++) begin
+        steps++;
+        next = apply(state, log[k], pick);
+        if (next != null && k < last && dead_end.exists($sformatf("%0d %s", k + 1, next.key())))
+          next = null;
+      end
+      if (steps > SEARCH_LIMIT) begin
+        error($sformatf("request order undecided after %0d steps at event %0d", steps, last));
+        next = null;
+        k    = -1;
+      end
+      if (next != null) begin
+        if (k < path.size()) begin
+          path[k]   = next;
+          choice[k] = pick - 1;
+        end else begin
+          path.push_back(next);
+          choice.push_back(pick - 1);
+        end
+        k++;
+        pick = 0;
+      end else if (k <= 0) begin
+        break;
+      end else begin
+        dead_end[$sformatf("%0d %s", k, state.key())] = 1'b1;
+        k--;
+        pick = choice[k] + 1;
       end
     end
 
-    if (matched.size() == 0 && address_only.size() > 0) begin
-      error($sformatf("write request at 0x%0h: data differs from the model", q.addr));
-      matched = address_only;
+    if (k > last) begin
+      if (options((last == 0) ? base : path[last-1], e) > 1) shared_requests++;
+      sync_ops();
+      return 1'b1;
     end
-    if (matched.size() == 0) begin
+    void'(log.pop_back());
+    path   = kept_path;
+    choice = kept_choice;
+    return 1'b0;
+  endfunction
+
+  // Adds an event that no reading meets, so that checking can go on
+  function void force_event(mxu_tb_req_event e, mxu_tb_req_state next);
+    log.push_back(e);
+    path.push_back(next);
+    choice.push_back(0);
+    sync_ops();
+  endfunction
+
+  function void sync_ops();
+    mxu_tb_req_state state = now();
+    foreach (slot_op[s]) begin
+      if (slot_op[s] == null) continue;
+      slot_op[s].next_row  = state.next_row[s];
+      slot_op[s].open_rows = state.open_rows[s];
+    end
+  endfunction
+
+  // LSU REQUEST
+  function void request(mem_req_t q);
+    mxu_tb_req_event e = new();
+    mxu_tb_req_state state = now();
+    bit address_hit = 1'b0;
+    e.kind = REQ_EV_REQUEST;
+    e.q    = q;
+    e.ops  = slot_op;
+    if (q.write) check_addr[q.addr] = 1'b1;
+    foreach (slot_op[s]) begin
+      if (slot_op[s] == null || (slot_op[s].u.op == OP_STORE) != q.write) continue;
+      for (int row = int'(slot_op[s].u.row); row < ROWS; row++) begin
+        if (row_addr(slot_op[s].u, row) != q.addr) continue;
+        e.data_ok[s][row] = !q.write || write_matches(slot_op[s], row, q.data);
+        if (row == state.next_row[s]) address_hit = 1'b1;
+      end
+    end
+    if (extend(e)) return;
+
+    if (address_hit && q.write) begin
+      error($sformatf("write request at 0x%0h: data differs from the model", q.addr));
+    end else begin
       error($sformatf(
             "%s request at 0x%0h is not the next row of an issued LOAD or STORE",
             q.write ? "write" : "read",
             q.addr
             ));
-      return;
     end
-    if (matched.size() > readings.size()) shared_requests++;
-    take_readings(matched, $sformatf("request at 0x%0h", q.addr));
-  endfunction
-
-  // Keeps the distinct readings, within the limit
-  function void take_readings(mxu_tb_req_state next_q[$], string event_name);
-    readings.delete();
-    if (next_q.size() == 1) begin
-      readings.push_back(next_q[0]);
-    end else begin
-      bit seen[string];
-      foreach (next_q[h]) begin
-        string key = next_q[h].key();
-        if (!seen.exists(key)) begin
-          seen[key] = 1'b1;
-          readings.push_back(next_q[h]);
-        end
-      end
-    end
-    if (readings.size() > MAX_READINGS) begin
-      error($sformatf(
-            "%s leaves %0d readings of the request order, more than %0d",
-            event_name,
-            readings.size(),
-            MAX_READINGS
-            ));
-      readings = readings[0:MAX_READINGS-1];
-    end
-    foreach (slot_op[s]) begin
-      if (slot_op[s] == null) continue;
-      slot_op[s].next_row  = readings[0].next_row[s];
-      slot_op[s].open_rows = readings[0].open_rows[s];
-    end
-  endfunction
-
-  function void reset_readings();
-    mxu_tb_req_state fresh = new();
-    readings.delete();
-    readings.push_back(fresh);
   endfunction
 
   function bit write_matches(mxu_tb_op op, int row, row_data_t data);
@@ -276,34 +408,18 @@ class mxu_tb_scoreboard;
 
   // LSU RESPONSE
   function void response(mem_rsp_t r);
-    mxu_tb_req_state next_q[$];
+    mxu_tb_req_event e = new();
+    mxu_tb_req_state state = now();
+    e.kind = REQ_EV_RESPONSE;
+    e.r    = r;
     if (r.fault && freeze_cycle < 0) freeze_cycle = cycle;
-    foreach (readings[h]) begin
-      mxu_tb_req_state next;
-      int s = readings[h].tag_slot[r.tag];
-      int row = readings[h].tag_row[r.tag];
-      if (s < 0) continue;
-      next = readings[h].copy();
-      next.tag_slot[r.tag] = -1;
-      next.open_rows[s]--;
-      if (r.fault && (!next.fault[s] || row < next.fault_row[s])) begin
-        next.fault_row[s]   = row;
-        next.fault_cause[s] = r.cause;
-      end
-      if (r.fault) next.fault[s] = 1'b1;
-      slot_op[s].last_rsp_cycle = cycle;
-      next_q.push_back(next);
-    end
-    if (next_q.size() == 0) begin
-      error($sformatf("response with tag %0d that no request holds", r.tag));
-      return;
-    end
-    take_readings(next_q, $sformatf("response with tag %0d", r.tag));
+    if (state.tag_slot[r.tag] >= 0) slot_op[state.tag_slot[r.tag]].last_rsp_cycle = cycle;
+    if (!extend(e)) error($sformatf("response with tag %0d that no request holds", r.tag));
   endfunction
 
   // MEMORY DONE
   function void mem_done(mxu_tb_op op, mem_done_t d);
-    mxu_tb_req_state next_q[$];
+    mxu_tb_req_event e = new();
     mem_done_t expected;
     int found = -1;
     int slot = -1;
@@ -319,24 +435,23 @@ class mxu_tb_scoreboard;
       return;
     end
 
-    foreach (readings[h]) begin
-      if (readings[h].next_row[slot] == ROWS && readings[h].open_rows[slot] == 0 && done_report(
-              op, readings[h], slot
-          ) == d) begin
-        next_q.push_back(readings[h]);
-      end
-    end
-    if (next_q.size() == 0) begin
-      mxu_tb_req_state first = readings[0];
-      if (first.next_row[slot] < ROWS || first.open_rows[slot] > 0) begin
+    e.kind = REQ_EV_DONE;
+    e.slot = slot;
+    e.d    = d;
+    if (extend(e)) begin
+      expected = d;
+    end else begin
+      mxu_tb_req_state state = now();
+      mxu_tb_req_state next = state.copy();
+      expected = done_report(op.u.id, state, slot);
+      if (state.next_row[slot] < ROWS || state.open_rows[slot] > 0) begin
         error($sformatf(
               "%s reported done with %0d rows not requested and %0d not answered",
               op.show(),
-              ROWS - first.next_row[slot],
-              first.open_rows[slot]
+              ROWS - state.next_row[slot],
+              state.open_rows[slot]
               ));
       end else begin
-        expected = done_report(op, first, slot);
         error($sformatf(
               "%s done report fault %0d row %0d cause %0d, expected %0d %0d %0d",
               op.show(),
@@ -348,30 +463,34 @@ class mxu_tb_scoreboard;
               expected.cause
               ));
       end
-      next_q = readings;
+      next.start(slot, ROWS);
+      foreach (next.tag_slot[t]) if (next.tag_slot[t] == slot) next.tag_slot[t] = -1;
+      force_event(e, next);
     end
 
-    // The op leaves every reading, and readings that differed only in it merge.
-    expected       = done_report(op, next_q[0], slot);
     op.fault       = expected.fault;
     op.fault_row   = expected.row;
     op.fault_cause = expected.cause;
     slot_op[slot]  = null;
-    foreach (next_q[h]) begin
-      next_q[h].start(slot, ROWS);
-      foreach (next_q[h].tag_slot[t]) begin
-        if (next_q[h].tag_slot[t] == slot) next_q[h].tag_slot[t] = -1;
-      end
-    end
-    take_readings(next_q, $sformatf("done report of %s", op.show()));
     if (expected.fault) fault_dones++;
     cov.mem_done(op, expected);
     model.mem_done(expected);
     mem_q.delete(found);
+
+    // With nothing in flight every reading agrees, so the log starts again.
+    if (mem_q.size() == 0) begin
+      mxu_tb_req_state last = now();
+      bit idle = 1'b1;
+      foreach (last.tag_slot[t]) if (last.tag_slot[t] >= 0) idle = 1'b0;
+      if (idle) begin
+        restart_log();
+        base = last;
+      end
+    end
   endfunction
 
-  function mem_done_t done_report(mxu_tb_op op, mxu_tb_req_state state, int slot);
-    done_report.id    = op.u.id;
+  function mem_done_t done_report(id_t id, mxu_tb_req_state state, int slot);
+    done_report.id    = id;
     done_report.fault = state.fault[slot];
     done_report.row   = state.fault[slot] ? row_idx_t'(state.fault_row[slot]) : '0;
     done_report.cause = state.fault[slot] ? state.fault_cause[slot] : '0;
@@ -454,7 +573,7 @@ class mxu_tb_scoreboard;
     mem_q.delete();
     result_q.delete();
     foreach (slot_op[n]) slot_op[n] = null;
-    reset_readings();
+    restart_log();
     freeze_cycle   = -1;
     trap_open      = 1'b0;
     last_mma_issue = -1000;
