@@ -183,8 +183,8 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
        two faults with the younger first
    * - order_two_loads
      - pairs of LOADs from one base (same stride, strides 64 and 128, start rows 0 and 8, stride 0
-       beside stride 64, an input tile beside a C tile), and three LOADs from one base with one
-       access to a shared row faulting
+       beside stride 64, an input tile beside a C tile, stride 0 on both), and three LOADs from one
+       base with one access to a shared row faulting
      - requests that are the next row of two ops, fault attribution among them
    * - order_load_store
      - a LOAD, a STORE and a LOAD on one base with equal and with different strides, a STORE of a C

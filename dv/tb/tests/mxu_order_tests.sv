@@ -87,6 +87,13 @@ package mxu_tb_order_tests_pkg;
       void'(env.push(mk_readc(2, 7)));
       settle();
 
+      // stride 0 on both, so every request is the next row of either
+      fill_region(6);
+      void'(env.push(mk_load(4, region(6), 0)));
+      void'(env.push(mk_load(5, region(6), 0)));
+      use_tiles(1, 4, 5);
+      settle();
+
       require(env.sb.shared_requests - shared_before > 0,
               "no request was the next row of two LOADs at once");
       env.sb.compare_memory();
