@@ -31,12 +31,23 @@ as a second thread that pushes micro-ops and waits on the loop.
   Responses to requests taken before a reset are still sent, as a real LSU would, and the unit
   must drop them.
 - The scoreboard feeds the reference model every issue and done report in the order the unit
-  shows them. It matches every LSU request to the oldest issued LOAD or STORE whose next row has
-  that address, and from the responses it computes the fault, restart row and cause that the done
-  report must carry. Results are due exactly one cycle after the issue of their READC or CSRR and
+  shows them. It holds every LSU request to the request order of the interface: each LOAD or
+  STORE sends its rows in increasing order from its start row. The interface gives no order
+  between the rows of different ops, so they may interleave in any way. When a request is the next row of two ops at once (two
+  LOADs from one base, for example), the scoreboard gives it to the older op and goes back to try
+  the other owner only when a later request, response or done report contradicts that choice. A
+  test fails if no owner choice explains the port events, or if the search takes more than
+  100,000 steps for one event.
+  From the responses it computes the fault, restart row and cause that the done report must
+  carry. Results are due exactly one cycle after the issue of their READC or CSRR and
   are compared on the bytes the model knows. At the end of each test every tile is stored to
   memory and FFLAGS is read, and every memory row written by the test or the unit is compared
   with the model.
+- The coverage object ``mxu_tb_cov`` samples the covergroups of the test plan. The scoreboard
+  calls it at every issue (before the model takes the op) and every done report, and the loop
+  calls it once a cycle with the port samples. Hazard waits are derived by applying the issue
+  rules of the specification to the ops seen at the ports, and FP classes and flags come from the
+  model's tiles. No RTL signal is read.
 
 Checks made in every test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -58,8 +69,8 @@ Checks made in every test
      - memory order
    * - CSRR and CSRW issue with no older memory op incomplete and no MMA before its t+21
      - issue and completion
-   * - every LOAD and STORE sends rows start..15 in increasing order at base + r x stride, and
-       store data equals the model's tile row
+   * - every LOAD and STORE sends rows start..15 in increasing order at base + r x stride, rows
+       of different ops interleave in any order, and store data equals the model's tile row
      - micro-ops, LSU contract
    * - each done report follows its last response and carries the lowest faulting row and its cause
      - faults, trap and replay
@@ -154,46 +165,145 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
      - STOREs with stride 0 and 32 under reordered responses, and a stride-32 STORE faulting on
        row 9
      - overlapping rows, highest row wins, restart of an overlapping STORE
+   * - fp_random, fp_vectors
+     - random FP8 MMAs in both formats, and every case of the generated vector files run through
+       the unit
+     - FP8 products, exact sums, rounding, special values and flags
+   * - fp_gating, fp_format_switch
+     - a zero first K-slice after a non-zero FP op with gating off and on, and INT to FP to INT on
+       one C in the middle of a chain
+     - identical results and timing with gating, chain breaks on a format change
+   * - csr_reset, csr_access, csr_fflags, csr_order
+     - register values after reset, access to every register and read-only field, sticky flags,
+       and CSR ops behind older work
+     - registers, CSR issue order
+   * - replay_flush_early, replay_war_short, replay_store_load, replay_two_faults_younger_first
+     - the protocol-model counterexamples replayed at the ports
+     - flush before the trap, WAR with the shortest LSU latency, STORE then LOAD of one row set,
+       two faults with the younger first
+   * - order_two_loads
+     - pairs of LOADs from one base (same stride, strides 64 and 128, start rows 0 and 8, stride 0
+       beside stride 64, an input tile beside a C tile, stride 0 on both), and three LOADs from one
+       base with one access to a shared row faulting
+     - requests that are the next row of two ops, fault attribution among them
+   * - order_load_store
+     - a LOAD, a STORE and a LOAD on one base with equal and with different strides, a STORE of a C
+       tile followed by LOADs from its base, and the STORE faulting on row 3
+     - memory order on one address, replay of the STORE before the younger LOAD
+   * - cover_all_tags
+     - six LOADs under an LSU latency of 60 to 90 cycles
+     - all 32 tags in flight, no tag reused while outstanding
+   * - cover_reserved_tiles
+     - LOAD and STORE of tiles 12 to 15 at several start rows between ordinary ops
+     - reserved tiles issue and have no other effect
+   * - cover_flush_trap
+     - a LOAD faulting on row 15, with a flush placed 0 to 9 cycles after the faulting response
+     - a flush in the trap cycle keeps the freeze
 
 Cover points
 ~~~~~~~~~~~~
 
-The interface carries these cover properties. They are read from the coverage data of the
-regression, and each must be hit at least once. The regression has not yet been run with coverage,
-so the table gives the tests meant to hit each point.
+The cover points are the covergroups of ``mxu_tb_cov`` and the cover properties of the testbench
+interface. Every bin must be hit at least once over the regression, or be listed with its reason
+in ``dv/tests/cover_waivers.txt``. Covergroups use plain crosses only, because Verilator ignores
+``binsof`` and returns 0 from ``get_coverage()``. The counts are therefore read from the coverage
+data files by ``dv/scripts/cover_points.py``.
 
 .. list-table::
    :header-rows: 1
 
    * - Cover point
-     - Hit by
-   * - flush with an offered op
-     - flush_offer, fault_soak
-   * - flush with a fault response
-     - flush_fault
-   * - flush in an issue cycle
-     - flush_issue
-   * - op offered to a full queue
-     - busy_97, flush_offer
-   * - request held by backpressure
-     - rand_int8, rand_int, fault_soak
-   * - request taken in a response cycle
-     - load_bw, rand_int8
-   * - trap, faulted done report
-     - fault tests
-   * - done report in an issue cycle
-     - dbuf_stream, rand_int8
-   * - reset ends with the LSU busy
-     - reset_mid
+     - Sampled
+     - Bins
+   * - ``cg_op``
+     - every issue
+     - each op code, reserved included
+   * - ``cg_mma``
+     - every MMA issue
+     - format x A signedness x B signedness, format x CFG.GATE_EN
+   * - ``cg_mem``
+     - every LOAD and STORE issue
+     - kind x tile class (input, C, reserved), kind x start row (0, 1 to 14, 15), stride (0,
+       below 64, 64, above 64, negative)
+   * - ``cg_chain``
+     - the issue after an INT MMA
+     - INT8 and INT4 x outcome: continued, format change, other C, gap, READC or STORE of its C
+       next
+   * - ``cg_wait``
+     - every cycle in which the oldest queued op waits and no freeze holds
+     - WAR on an operand tile, LOAD pending on A, B or C, STORE pending, STORE behind a LOAD, C not
+       yet visible
+   * - ``cg_fault``
+     - every faulted done report
+     - kind, restart row (0, 1 to 14, 15) x a dependent op queued or not
+   * - ``cg_trap``
+     - a trap after two or more faulted ops
+     - older op reported done first, younger first
+   * - ``cg_flush``
+     - every flush
+     - no fault, before the trap, in the trap cycle, after the trap; in an issue cycle, in the
+       cycle after one, with ops queued, with the queue empty; with and without an offered op
+   * - ``cg_port``
+     - every cycle out of reset
+     - op offered to a full queue, request held by backpressure, tags in flight (below 16, 16 to
+       31, 32), memory ops in flight (0, 1 to 3, 4)
+   * - ``cg_fp_operand``
+     - every FP MMA issue
+     - format x operand x FP8 class present (zero, subnormal, normal, largest finite, infinity,
+       NaN)
+   * - ``cg_fp_c``
+     - every FP MMA issue
+     - FP32 class present in C (zero, subnormal, normal, infinity, quiet NaN, signalling NaN)
+   * - ``cg_fp_flags``
+     - every FP MMA issue
+     - format x inexact x invalid, as the op sets them
+   * - ``cg_reset``
+     - first cycle of every reset
+     - LSU idle or holding requests
+   * - ``cg_reset_exit``
+     - first cycle after every reset
+     - op offered or not, ``i_mem_idle`` high or low
+   * - ``c_flush_with_offer``
+     - cover property
+     - flush with an offered op
+   * - ``c_flush_with_fault``
+     - cover property
+     - flush with a fault response
+   * - ``c_flush_with_issue``
+     - cover property
+     - flush in an issue cycle
+   * - ``c_queue_full``
+     - cover property
+     - op offered to a full queue
+   * - ``c_req_backpressure``
+     - cover property
+     - request held by backpressure
+   * - ``c_req_with_rsp``
+     - cover property
+     - request taken in a response cycle
+   * - ``c_trap``
+     - cover property
+     - trap
+   * - ``c_done_fault``
+     - cover property
+     - faulted done report
+   * - ``c_done_with_issue``
+     - cover property
+     - done report in an issue cycle
+   * - ``c_req_while_lsu_busy_after_reset``
+     - cover property
+     - reset ends with the LSU busy
 
 Results
 -------
 
-The suite was run on the full-size design with the seeds of the test list, each test in under
-80 seconds of wall time with six running at once. Fifteen tests pass. The other five fail in their
-first LOAD after power-on, where the unit sends row 0 again with the same tag in every cycle. This
-depends on the random register values at power-on, and all five pass when started from other
-initial values (``+verilator+seed+1``). They stay in the suite and in the known-issues list.
+The last run covered every top-level test of the test list (37 tests) at its listed seed, on the
+full-size design built with ``--coverage-user``, three tests at a time. Every test passed, and the
+known-issues list is empty. ``dv/scripts/cover_points.py`` read the 37 data files and found 194
+bins, of which 192 were hit and 2 are waived (E4M3 has no infinity). The run was made with the
+commands under Running rather than through a make target, and the figures below come from it.
+The unit testbenches were not part of it, because they carry no cover points, and the script
+does not read line or branch coverage of the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -203,7 +313,7 @@ initial values (``+verilator+seed+1``). They stay in the suite and in the known-
      - Measured
    * - MMA issue to STORE or READC of its C, every format, at once and late
      - 22 cycles at most
-     - 22 cycles (latency_22, initial values from ``+verilator+seed+1``)
+     - 22 cycles (latency_22)
    * - array busy, 512-op random MMA mix
      - at least 97%
      - 100.0% (busy_97)
@@ -423,6 +533,19 @@ The test list gives each test and its seed. A test is built and run from the rep
    verilator --binary --timing --assert -Wno-fatal -j 8 --top-module tb_top \
      -f rtl/mxu.f -f dv/tb/tb.f -Mdir build/top
    build/top/Vtb_top +TEST=smoke_int8 +SEED=1 +verilator+rand+reset+2 +verilator+seed+1
+
+For the cover points the same build takes ``--coverage-user``, and each run writes its own data
+file, which the script then reads (it also takes a folder of data files):
+
+::
+
+   build/top/Vtb_top +TEST=smoke_int8 +SEED=1 +verilator+rand+reset+2 +verilator+seed+1 \
+     +verilator+coverage+file+build/cover/smoke_int8.dat
+   python3 dv/scripts/cover_points.py build/cover
+
+The script merges the counts by bin and prints every bin with its count. It fails on a missing
+or unreadable data file, a point of the plan that is not in the data or the reverse, a zero bin
+without a waiver, and a waiver that matches no bin.
 
 ``+TRACE`` prints every port event, one line each. Tests that fail stay in the suite and are listed,
 each with a reason, in the known-issues list beside the test list.
