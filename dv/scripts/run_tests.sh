@@ -151,6 +151,15 @@ done <"$out/runs.txt"
 covered=0
 if ((coverage)); then
   python3 dv/scripts/line_coverage.py "$out" "$out/dat_runs.txt" "$out/dat_known.txt" || covered=$?
+  # Cover points live in the top-level testbench, so only its runs are read for them.
+  top_dats=$(awk '$2 == "top" {print $1}' "$out/runs.txt" | grep -Fxf "$out/dat_runs.txt" |
+    sed "s|^|$out/dat/|; s|$|.dat|" || true)
+  if [[ -n $top_dats ]]; then
+    python3 dv/scripts/cover_points.py $top_dats || covered=1
+  elif grep -q ' top ' "$out/runs.txt"; then
+    echo "cover points: no top-level data file"
+    covered=1
+  fi
 fi
 
 echo "$waived known-issue failures"
