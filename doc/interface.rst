@@ -237,6 +237,9 @@ Where requests meet on one address or resource
      - the younger waits for the older, so its rows win
    * - order of requests within one op, and of responses
      - rows go out in increasing order, responses come in any order
+   * - order of requests between LOADs and STOREs
+     - issue order. Every row of an op is sent before any row of a younger op, whatever their
+       addresses
    * - order of ``o_done`` reports between ops
      - free (completion order)
    * - a flush and an offered op in one cycle
@@ -279,6 +282,8 @@ LSU contract
 - A request is taken in a cycle with ``o_mem_req_valid`` and ``i_mem_req_ready`` high. Once
   ``o_mem_req_valid`` is high it stays high with the same request until taken.
 - At most 32 requests are outstanding, one for each tag. A tag is reused only after its response.
+- Requests go out op by op in issue order, and within an op in increasing row order from its
+  start row. A faulted row does not stop the rows after it.
 - Responses come in any order, at most one a cycle, with the tag of their request. The MXU has no
   response ready and takes every response.
 - A write carries 64 bytes, all of which are written. Overlapping writes take effect in request order.
