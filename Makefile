@@ -11,7 +11,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all ci lint test elab model mutants synth formal clean
+.PHONY: all ci lint test elab model mutants synth formal gl clean
 
 all: ci
 
@@ -67,6 +67,13 @@ formal:
 SYNTH_JOBS ?= 4
 synth:
 	bash syn/synth/run.sh $(BUILD)/synth/run $(SYNTH_JOBS)
+
+# GATE-LEVEL CHECK
+# The 4x4 netlist from unknown state in Icarus. GL_STEPS=sim reuses the last netlist.
+GL_SIZE  ?= 4
+GL_STEPS ?= synth sim
+gl:
+	bash syn/gl/run.sh $(BUILD)/gl/size_$(GL_SIZE) $(GL_SIZE) "$(GL_STEPS)"
 
 clean:
 	rm -rf $(BUILD)
