@@ -45,7 +45,15 @@ module tb_gl;
   mem_rsp_t mem_rsp;
   logic mem_idle;
 
+  // The netlist has no parameters, so only the RTL build passes the size.
+`ifdef GL_RTL
+  mxu_top #(
+      .ROWS(ROWS),
+      .COLS(ROWS)
+  ) dut (
+`else
   mxu_top dut (
+`endif
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_uop_valid    (uop_valid),
@@ -205,6 +213,7 @@ module tb_gl;
   logic [LATENCY-1:0] pipe_valid;
   mem_rsp_t pipe_rsp[LATENCY];
   int outstanding;
+  int requests;
   int cycle;
 
   // REPORT TRACKING
@@ -305,6 +314,7 @@ module tb_gl;
       pipe_valid[0]  = 1'b1;
       pipe_rsp[0]    = response;
       outstanding++;
+      requests++;
     end
   endtask
 
@@ -359,6 +369,7 @@ module tb_gl;
     mem_idle      = 1'b1;
     pipe_valid    = '0;
     outstanding   = 0;
+    requests      = 0;
     cycle         = 0;
     sent          = 0;
     issued        = 0;
@@ -403,6 +414,10 @@ module tb_gl;
     // A build of ROWS x ROWS holds the top-left corner of C, so the first ROWS words of
     // the first ROWS rows are compared.
     if (issued != N_UOPS) fail($sformatf("%0d of %0d ops issued", issued, N_UOPS));
+    if (requests != N_MEM_OPS * ROWS) begin
+      fail($sformatf("%0d requests, expected one for each of %0d rows of %0d ops", requests, ROWS,
+                     N_MEM_OPS));
+    end
     for (int r = 0; r < ROWS; r++) begin
       for (int j = 0; j < ROWS; j++) begin
         logic [WORD_W-1:0] seen;

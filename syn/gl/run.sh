@@ -3,13 +3,33 @@ set -euo pipefail
 
 out=$(realpath -m "$1")
 size=${2:-4}
-steps=${3:-synth sim}
+steps=${3-synth sim}
 sim_timeout=${GL_SIM_TIMEOUT:-3600}
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 cell_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
 netlist=$out/mxu_top_gl.v
 
 mkdir -p "$out/lib"
+
+# RTL RUN
+# Icarus cannot parse the RTL, so the same testbench runs on it in Verilator with the
+# assertions on. It is a cross-check of the testbench and is not in the default steps.
+if [[ " $steps " == *" rtl "* ]]; then
+  rm -rf "$out/rtl"
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 -DGL_RTL \
+    -GROWS="$size" --top-module tb_gl -Mdir "$out/rtl" -o tb_gl \
+    -f rtl/mxu.f dv/gl/tb_gl.sv > "$out/rtl_build.log" 2>&1 \
+    || { tail -n 20 "$out/rtl_build.log"; echo "gl: RTL build failed"; exit 1; }
+  status=0
+  timeout 600 "$out/rtl/tb_gl" +verilator+rand+reset+2 +verilator+seed+1 \
+    > "$out/rtl_sim.log" 2>&1 || status=$?
+  grep -E '^(gl:|ERROR|RESULT:)|Assertion failed' "$out/rtl_sim.log" || true
+  if [ "$status" -ne 0 ] || [ "$(grep -c '^RESULT: PASS$' "$out/rtl_sim.log")" -ne 1 ]; then
+    echo "gl: RTL run failed (exit $status)"
+    exit 1
+  fi
+  [[ " $steps " == *" synth "* || " $steps " == *" sim "* ]] || exit 0
+fi
 
 # SYNTHESIS
 # Slow corner, RVT, the same libraries as the full-size synthesis.
@@ -40,7 +60,7 @@ if grep -nE '^\s*initial\b' "$netlist"; then
   exit 1
 fi
 grep -qE '^\s*mxu_ram_1r1w\b' "$netlist" || { echo "gl: no RAM wrapper left in the netlist"; exit 1; }
-grep -E 'cells$|Chip area' "$out/mxu_top_gl.stat.txt" | head -n 2
+grep -m 2 -E 'cells$|Chip area' "$out/mxu_top_gl.stat.txt"
 
 # SIMULATION
 # Icarus cannot parse the concurrent assertions of the behavioural RAM, so it is
