@@ -69,7 +69,8 @@ synth:
 	bash syn/synth/run.sh $(BUILD)/synth/run $(SYNTH_JOBS)
 
 # GATE-LEVEL CHECK
-# The 4x4 netlist from unknown state in Icarus. GL_STEPS=sim reuses the last netlist.
+# The 4x4 netlist from unknown state in Icarus. GL_STEPS=sim reuses the last netlist,
+# and GL_STEPS=rtl runs the same testbench on the RTL in Verilator.
 GL_SIZE  ?= 4
 GL_STEPS ?= synth sim
 gl:

@@ -235,3 +235,73 @@ The test list gives each test and its seed. A test is built and run from the rep
 
 ``+TRACE`` prints every port event, one line each. Tests that fail stay in the suite and are listed,
 each with a reason, in the known-issues list beside the test list.
+
+Gate-level check
+----------------
+
+``make gl`` synthesizes ``mxu_top`` at ROWS = COLS = 4 for ASAP7 and runs the netlist from unknown
+state in Icarus Verilog. It belongs to the release run with ``make pnr`` and is not part of CI.
+
+- Yosys reads the design with read_slang, maps it to the slow-corner RVT libraries with the
+  settings of ``make synth``, and flattens it. The clock gate is the library ICG cell.
+- The RAM wrapper ``mxu_ram_1r1w`` maps to fakeregfile macros in synthesis, and the macros have no
+  simulation model. Synthesis therefore keeps the wrapper as a black box, and the simulation puts
+  the behavioural model of the wrapper behind it.
+- Icarus runs the netlist with the platform's cell models and no delays. No flop or RAM word
+  has an initial value, and the testbench drives only the ports.
+
+A 4x4 build has tiles of 4 rows, each still 64 bytes, so K stays 64 and a C tile holds the
+top-left 4x4 corner of the full-size result. LOAD and STORE cover rows 0 to 3, and words 0 to 3 of
+a C row are its elements.
+
+The testbench ``tb_gl`` checks the following:
+
+- In every reset cycle, the first one before any clock edge included, ``o_uop_ready``,
+  ``o_mem_req_valid``, ``o_issued_valid``, ``o_done_valid``, ``o_trap_valid`` and
+  ``o_result_valid`` are low.
+- In every cycle after reset, those six and ``o_idle`` are known (neither X nor Z).
+- One program runs end to end: LOAD A into tile 0, LOAD B into tile 1, LOAD C0, one INT8 MMA and
+  STORE C0. The first op is offered in the first cycle after reset. The LSU model answers after
+  6 cycles in request order and holds ready low one cycle in five.
+- Ops issue in order with their ids, every LOAD and STORE reports done once without a fault, no
+  trap or result appears, a held request does not change, and every address falls in the test
+  window.
+- The stored C words equal the expected rows of the case ``int8_booth_edges_su`` of the INT8
+  vector file (signed A, unsigned B, Booth edge digits), taken at rows 0 to 3 and words 0 to 3.
+
+While nothing is offered, ``i_uop`` and ``i_mem_rsp`` are driven unknown, and so is the data of
+every STORE response, so that no idle input can hide an X path into control. The test prints one
+``RESULT:`` line and ends with a non-zero status on failure. The run script fails on a missing
+netlist, a netlist with initial values, a compile error or unexpected compiler message, a crash,
+or a time-out (two hours for synthesis and one for the run by default).
+
+Two Icarus limits apply. Icarus cannot parse the concurrent assertions of the behavioural RAM, so
+it is compiled with SYNTHESIS defined, and it warns that it ignores three conditional timing paths
+of the flop models, which a zero-delay run does not use. Icarus cannot parse the RTL either
+(``inside`` and concurrent assertions), so ``make gl GL_STEPS=rtl`` runs the same testbench on the
+4x4 RTL in Verilator, with assertions on, as a cross-check outside the default steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured by ``make gl``
+   * - cells of the 4x4 netlist
+     - 227,387, of which 17,577 flops, 16 clock gates and 32 RAM black boxes (28,300 µm² of
+       cell area without the RAMs)
+   * - synthesis time
+     - 925 s, with other jobs on the 8-core machine (abc takes about 80%)
+   * - Icarus compile and run
+     - 15 s and 17 s, 2.3 GB at compile
+   * - result
+     - RESULT: PASS, every op done and the unit idle 67 cycles after reset
+
+The check has been run with one reset, one MMA case and no faults or flushes. The RTL cross-check
+fails at 4x4 on the ``a_read_in_range`` assertion of the store buffer, which is listed in the
+known-issues list. A Verilator build of the same testbench with SYNTHESIS defined, which leaves
+the RTL assertions out, passes in the same 67 cycles as the netlist.
+
+To make sure that the check can fail, we ran it on two planted faults, each in a copy. A copy of
+the netlist whose ``o_idle`` flop holds its own output never leaves X, and the test fails on
+``o_idle unknown`` from the first cycle after reset. A copy of the vector file with one expected
+word changed fails on that word alone.

@@ -45,15 +45,7 @@ module tb_gl;
   mem_rsp_t mem_rsp;
   logic mem_idle;
 
-  // The netlist has no parameters, so only the RTL build passes the size.
-`ifdef GL_RTL
-  mxu_top #(
-      .ROWS(ROWS),
-      .COLS(ROWS)
-  ) dut (
-`else
   mxu_top dut (
-`endif
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_uop_valid    (uop_valid),
@@ -76,6 +68,12 @@ module tb_gl;
       .i_mem_rsp      (mem_rsp),
       .i_mem_idle     (mem_idle)
   );
+
+  // The netlist has no parameters, so only the RTL build passes the size.
+`ifdef GL_RTL
+  defparam dut.ROWS = ROWS;
+  defparam dut.COLS = ROWS;
+`endif
 
   // CLOCK
   // The first rising edge is at 10 ns, so the first reset cycle can be sampled at 5 ns.
@@ -308,11 +306,11 @@ module tb_gl;
       if (pipe_valid[0]) begin
         fail("request while the LSU model pipe is full");
       end
-      response       = '0;
-      response.tag   = mem_req.tag;
-      response.data  = (index < 0 || mem_req.write) ? 'x : memory[index];
-      pipe_valid[0]  = 1'b1;
-      pipe_rsp[0]    = response;
+      response      = '0;
+      response.tag  = mem_req.tag;
+      response.data = (index < 0 || mem_req.write) ? 'x : memory[index];
+      pipe_valid[0] = 1'b1;
+      pipe_rsp[0]   = response;
       outstanding++;
       requests++;
     end
@@ -399,6 +397,8 @@ module tb_gl;
     if (cycle >= TIMEOUT_CYCLES) begin
       fail($sformatf("timeout: %0d of %0d ops sent, %0d issued, %0d of %0d done", sent, N_UOPS,
                      issued, done_count, N_MEM_OPS));
+    end else begin
+      $display("gl: every op done and the unit idle %0d cycles after reset", cycle);
     end
 
     // A few idle cycles after the work, still checked for unknown outputs
@@ -430,7 +430,6 @@ module tb_gl;
       end
     end
 
-    $display("gl: %0d cycles after reset", cycle);
     if (errors == 0) begin
       $display("RESULT: PASS");
       $finish;

@@ -7,8 +7,12 @@ steps=${3-synth sim}
 sim_timeout=${GL_SIM_TIMEOUT:-3600}
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 cell_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
+synth_timeout=${GL_SYNTH_TIMEOUT:-7200}
 netlist=$out/mxu_top_gl.v
 
+for step in $steps; do
+  [[ $step =~ ^(rtl|synth|sim)$ ]] || { echo "gl: unknown step $step"; exit 1; }
+done
 mkdir -p "$out/lib"
 
 # RTL RUN
@@ -47,7 +51,7 @@ if [[ " $steps " == *" synth "* ]]; then
   GL_SIZE=$size GL_OUT=$out/mxu_top_gl GL_LIBS=$libs \
     GL_MACRO_LIBS=$lib_dir/fakeregfile_32x46.lib \
     /usr/bin/time -f "gl synth %e s %M KB" -o "$out/synth_time.txt" \
-    yosys -q -l "$out/synth.log" -c syn/gl/synth.tcl > /dev/null \
+    timeout "$synth_timeout" yosys -q -l "$out/synth.log" -c syn/gl/synth.tcl > /dev/null \
     || { tail -n 20 "$out/synth.log"; echo "gl: synthesis failed"; exit 1; }
   cat "$out/synth_time.txt"
 fi
@@ -74,6 +78,13 @@ if [[ " $steps " == *" sim "* ]]; then
     > "$out/compile.log" 2>&1 \
     || { tail -n 20 "$out/compile.log"; echo "gl: compile failed"; exit 1; }
   cat "$out/compile_time.txt"
+
+  # The flop models have three conditional timing paths that Icarus ignores, which is
+  # harmless without delays. Any other message fails the run.
+  if grep -v 'sorry: ifnone with an edge-sensitive path is not supported' "$out/compile.log"; then
+    echo "gl: unexpected compiler messages"
+    exit 1
+  fi
 
   status=0
   /usr/bin/time -f "gl sim %e s %M KB" -o "$out/sim_time.txt" \

@@ -58,13 +58,14 @@ The test command is `make ci`, which CI runs through .ci/run.
 | make mutants | the one-line RTL faults of dv/mutants/mutants.tsv against their tests, outside CI |
 | make synth | full-size synthesis for ASAP7 and OpenSTA at the slow corner, outside CI |
 | make formal | SymbiYosys proofs at a 2x2 array, outside CI |
+| make gl | the 4x4 netlist from unknown state in Icarus with one INT8 tile multiply, outside CI |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, OpenSTA and the OpenROAD flow's ASAP7
 platform. The vector generators need numpy and ml-dtypes, which .ci/run installs.
 
 ## Measured results
 
-Figures from `make test` (full-size design, Verilator 5.052) and `make synth`. Targets are the
+Figures from `make test` (full-size design, Verilator 5.052), `make synth` and `make gl`. Targets are the
 specification's.
 
 | figure | target | measured | measured by |
@@ -76,6 +77,8 @@ specification's.
 | double-buffered load and compute loop | none (figure only) | 49.7% array busy, 31.8 B/cycle | `make test`, dbuf_stream |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +850.5 ps (TNS 0), hold +44.0 ps | `make synth` |
 | cells, full size | none (plan: about 2 million) | about 3.07 million (PE 6,272, FP lane 7,242) | `make synth` |
+| 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` |
+| cells, 4x4 netlist | none | 227,387 (17,577 flops, 32 RAM black boxes) | `make gl` |
 
 `make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed
 in their own runs and stand in the block run as timing models. The dbuf_stream figure is bounded by
@@ -84,6 +87,11 @@ the port, because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1
 `make test` runs 9 unit testbenches and 32 top-level tests at fixed seeds from random initial
 state. `.ci/run` (lint, test and elab) took 6 min 42 s on an idle 8-core machine when the suite had
 37 tests. The last run, with all 41 and other jobs on the machine, took 11 min 49 s.
+
+`make gl` synthesizes the 4x4 top flat for ASAP7 with the RAM wrapper kept as a black box, and
+runs the netlist in Icarus Verilog with the platform's cell models and the behavioural RAM, from
+unknown state. Synthesis took 925 s with other jobs on the machine, and the Icarus compile and run
+took 15 s and 17 s.
 
 `make formal` proves at a 2x2 array with 2 K pairs a step and 16 steps (about 7 minutes): the
 carry-save pair of every cell equals the product sum
@@ -102,8 +110,11 @@ mutant rules allow, with this reason.
 
 Work that lands with these open items. No test in the suite fails.
 
-- `make pnr` (layout of the 4x4 array unit by unit) and the gate-level check from unknown state in
-  Icarus are not built yet, so the design is not release-ready.
+- `make pnr` (layout of the 4x4 array unit by unit) is not built yet, so the design is not
+  release-ready. The gate-level check (`make gl`) is built and is meant to run with it.
+- At ROWS = COLS = 4 the store buffer assertion `a_read_in_range` fails in the cycle after the last
+  row request of a LOAD, because the context row counter steps to ROWS. The read uses the low row
+  bits, and the stored C is right in the runs made. `make gl GL_STEPS=rtl` shows it.
 - The coverage target is not built. The top-level testbench has cover points, but no coverage run
   has been made.
 - `make formal` and `make mutants` run outside CI, because CI must stay within ten minutes and
