@@ -290,9 +290,9 @@ of the flop models, which a zero-delay run does not use. Icarus cannot parse the
      - 227,387, of which 17,577 flops, 16 clock gates and 32 RAM black boxes (28,300 µm² of
        cell area without the RAMs)
    * - synthesis time
-     - 925 s, with other jobs on the 8-core machine (abc takes about 80%)
+     - 919 s, with other jobs on the 8-core machine (abc takes about 80%)
    * - Icarus compile and run
-     - 15 s and 17 s, 2.3 GB at compile
+     - 14 s and 15 s, 2.3 GB at compile
    * - result
      - RESULT: PASS, every op done and the unit idle 67 cycles after reset
 

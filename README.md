@@ -90,8 +90,8 @@ state. `.ci/run` (lint, test and elab) took 6 min 42 s on an idle 8-core machine
 
 `make gl` synthesizes the 4x4 top flat for ASAP7 with the RAM wrapper kept as a black box, and
 runs the netlist in Icarus Verilog with the platform's cell models and the behavioural RAM, from
-unknown state. Synthesis took 925 s with other jobs on the machine, and the Icarus compile and run
-took 15 s and 17 s.
+unknown state. Synthesis took 919 s with other jobs on the machine, and the Icarus compile and run
+took 14 s and 15 s.
 
 `make formal` proves at a 2x2 array with 2 K pairs a step and 16 steps (about 7 minutes): the
 carry-save pair of every cell equals the product sum
