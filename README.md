@@ -59,13 +59,14 @@ The test command is `make ci`, which CI runs through .ci/run.
 | make mutants | the one-line RTL faults of dv/mutants/mutants.tsv against their tests, outside CI |
 | make synth | full-size synthesis for ASAP7 and OpenSTA at the slow corner, outside CI |
 | make formal | SymbiYosys proofs at a 2x2 array and the same properties in Verilator |
+| make gl | the 4x4 netlist from unknown state in Icarus with one INT8 tile multiply, outside CI |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, OpenSTA and the OpenROAD flow's ASAP7
 platform. The vector generators need numpy and ml-dtypes, which .ci/run installs.
 
 ## Measured results
 
-Figures from `make test` (full-size design, Verilator 5.052) and `make synth`. Targets are the
+Figures from `make test` (full-size design, Verilator 5.052), `make synth` and `make gl`. Targets are the
 specification's.
 
 | figure | target | measured | measured by |
@@ -79,6 +80,8 @@ specification's.
 | lines of rtl/ covered by the regression | at least 90% | 100.0% (901 of 901), 98.3% without exclusions | `make coverage` |
 | branches of rtl/ covered by the regression | at least 90% | 100.0% (302 of 302), 99.3% without exclusions | `make coverage` |
 | cells, full size | none (plan: about 2 million) | about 3.07 million (PE 6,272, FP lane 7,242) | `make synth` |
+| 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` |
+| cells, 4x4 netlist | none | 227,387 (17,577 flops, 32 RAM black boxes) | `make gl` |
 
 `make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed
 in their own runs and stand in the block run as timing models. The dbuf_stream figure is bounded by
@@ -87,6 +90,11 @@ the port, because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1
 `make test` runs 9 unit testbenches and 32 top-level tests at fixed seeds from random initial
 state. `.ci/run` (lint, test and elab) took 6 min 42 s on an idle 8-core machine when the suite had
 37 tests. The last run, with all 41 and other jobs on the machine, took 11 min 49 s.
+
+`make gl` synthesizes the 4x4 top flat for ASAP7 with the RAM wrapper kept as a black box, and
+runs the netlist in Icarus Verilog with the platform's cell models and the behavioural RAM, from
+unknown state. Synthesis took 919 s with other jobs on the machine, and the Icarus compile and run
+took 14 s and 15 s.
 
 `make coverage` runs the same 41 tests with Verilator line and user coverage and prints the same
 per-test lines and closing line, followed by the lines and branches of each file of rtl/. It fails
@@ -121,8 +129,8 @@ mutant rules allow, with this reason.
 
 Work that lands with these open items. No test in the suite fails.
 
-- `make pnr` (layout of the 4x4 array unit by unit) and the gate-level check from unknown state in
-  Icarus are not built yet, so the design is not release-ready.
+- `make pnr` (layout of the 4x4 array unit by unit) is not built yet, so the design is not
+  release-ready. The gate-level check (`make gl`) is built and is meant to run with it.
 - `make coverage` checks lines and branches only. The cover points of the top-level testbench are
   recorded in its data but not checked yet. Verilator counts procedural code only, so continuous
   assignments (the array wiring and most of the input tile file) are not measured.
