@@ -5,6 +5,7 @@ out=${1:?build folder}
 shift
 jobs=${JOBS:-$(nproc)}
 limit=${TEST_TIMEOUT:-300}
+# CXX_OPT (for example -O0) sets the C++ optimization of every build.
 known_list=dv/tests/known_issues.txt
 top_list=dv/tests/tests.list
 
@@ -29,6 +30,10 @@ for dir in dv/unit/*/; do
   done
   [[ -f rtl/mxu_$part.f ]] && lists+=" -f rtl/mxu_$part.f"
   bench=${dir}tb_$unit.sv
+  # UNIT_SIZE builds every bench that takes the array size at ROWS = COLS = UNIT_SIZE.
+  if [[ -n ${UNIT_SIZE:-} ]] && grep -qs 'parameter int ROWS' "$bench"; then
+    lists+=" -GROWS=$UNIT_SIZE -GCOLS=$UNIT_SIZE"
+  fi
   grep -qs "$bench" "${dir}tb.f" && bench=
   echo "unit_$unit tb_$unit $lists -f ${dir}tb.f $bench" >>"$out/builds.txt"
   echo "tb_$unit unit_$unit 1" >>"$out/runs.txt"
@@ -67,7 +72,7 @@ build_one() {
     return 0
   fi
   local rc=0 start=$SECONDS
-  verilator --binary --timing --assert -Wno-fatal -O2 --top-module "$top" "$@" \
+  verilator --binary --timing --assert -Wno-fatal -O2 ${CXX_OPT:+-CFLAGS "$CXX_OPT"} --top-module "$top" "$@" \
     -Mdir "$out/$name" >"$out/logs/build_$name.log" 2>&1 || rc=$?
   echo "$rc" >"$out/status/build_$name"
   echo "built $name in $((SECONDS - start)) s, exit $rc"

@@ -1,4 +1,7 @@
-module tb_arr;
+module tb_arr #(
+    parameter int ROWS = mxu_pkg::ROWS,
+    parameter int COLS = mxu_pkg::COLS
+);
   import mxu_pkg::*;
   import mxu_dp_pkg::*;
   import mxu_dp_model_pkg::*;
