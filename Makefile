@@ -15,7 +15,7 @@ YOSYS     ?= yosys
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # LINT
 lint:
@@ -53,7 +53,7 @@ model:
 	bash model/run.sh $(BUILD)/model
 
 # MUTANTS
-# A subset runs with MUTANTS="m01 m02".
+# A subset runs with MUTANTS="m01 m02". MUTANT_SIZE sets the array of the unit builds.
 mutants:
 	bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANTS)
 

@@ -50,12 +50,12 @@ The test command is `make ci`, which CI runs through .ci/run.
 
 | target | what it does |
 |---|---|
-| make ci | lint, test and elab |
+| make ci | lint, test, elab and mutants |
 | make lint | Verilator -Wall and slang on the full-size and 4x4 builds |
 | make test | every unit testbench and every top-level test in dv/tests/tests.list |
 | make elab | Yosys reads the design at 4x4 and checks for latches, loops, undriven and multiply driven nets |
 | make model | the two Murphi models (needs the Debian package rumur), outside CI |
-| make mutants | the one-line RTL faults of dv/mutants/mutants.tsv against their tests, outside CI |
+| make mutants | the 30 one-line RTL faults of dv/mutants/mutants.tsv against their unit tests, and the proofs of the waived rows |
 | make synth | full-size synthesis for ASAP7 and OpenSTA at the slow corner, outside CI |
 | make formal | SymbiYosys proofs at a 2x2 array, outside CI |
 
@@ -89,14 +89,22 @@ state. `.ci/run` (lint, test and elab) took 6 min 42 s on an idle 8-core machine
 carry-save pair of every cell equals the product sum
 modulo 2^32 (k-induction, INT formats), the queue issues in order with nothing lost or doubled
 (k-induction), and the scoreboard and slot properties hold to a depth of 64 cycles (bounded).
-`make model` checks the two Murphi models of the memory-port protocol. `make mutants` applies each
-of the 30 rows of dv/mutants/mutants.tsv to a copy of the tree and runs its catching unit test.
-The last run killed 29 of the 30 rows (15 in control logic, 15 in the datapath). The survivor, m28 in
-mxu_res_lane, is equivalent: at the boundary value the changed comparison picks the other branch,
-which also gives a shift of 0. The Yosys passes equiv_make, equiv_simple and equiv_induct prove the
-mutated lane equal to the original. eqy with its default partitions cuts the logic at the raw
-shift and cannot prove that partition alone, so m28 counts as one of the two waivers that the
-mutant rules allow, with this reason.
+`make model` checks the two Murphi models of the memory-port protocol.
+
+`make mutants` applies each of the 30 rows of dv/mutants/mutants.tsv to its own copy of the tree,
+then builds and runs the row's unit testbench from that copy. The array and result-stage benches
+are built at a 4x4 array (MUTANT_SIZE), the C++ is compiled at -O0, and eight builds run at a time.
+Every catching test must first pass on an unmutated copy built the same way. A build error or a run
+past its wall-clock limit is no kill, while a failed check, a testbench watchdog or an RTL assertion
+that stops the run is a kill. Any row that is not killed fails the target unless it is waived in
+dv/mutants/waivers.tsv and its equivalence proof passes in the same run. The last `time make
+mutants` killed 29 rows (12 of them through an RTL assertion) and waived m28. It took 11 min 32 s
+and 13.7 CPU minutes, with the 8 cores shared by other jobs at a load average near 30. The m28 row changes `<` to `<=`
+in the C shift clamp of mxu_res_lane, and at the boundary both branches give a shift of 0. Its
+Yosys proof (dv/mutants/m28_equiv.ys, with equiv_make, equiv_simple and equiv_induct) fails the
+target if any cell stays unproven. The drawing rule in dv/mutants/draw.sh puts 15 rows in control
+logic and 15 in the datapath. Note that m14, a swap of the rotator mux arms in mxu_trf_rot, counts
+as control only because the word stage contains tag.
 
 ## Known issues
 
@@ -106,8 +114,7 @@ Work that lands with these open items. No test in the suite fails.
   Icarus are not built yet, so the design is not release-ready.
 - The coverage target is not built. The top-level testbench has cover points, but no coverage run
   has been made.
-- `make formal` and `make mutants` run outside CI, because CI must stay within ten minutes and
-  every mutant rebuilds its unit testbench (20 seconds to 6 minutes each). The ordering and slot proofs are bounded at 64 cycles, the
+- `make formal` runs outside CI. The ordering and slot proofs are bounded at 64 cycles, the
   lane lemma under the carry-save proof is checked by exhaustive simulation rather than by a
   solver, and the carry-save proof covers the INT formats only.
 - The FP32 overflow flag is never set, because no sum of 64 FP8 products can overflow a finite
@@ -115,8 +122,10 @@ Work that lands with these open items. No test in the suite fails.
 - `i_mem_req_ready` drives the request register enable and the context updates directly. It is
   the worst path of the block (+850.5 ps before placement) and would want a skid buffer if the LSU's
   ready arrives late.
-- CI time is close to its ten-minute budget. The full-size top-level build alone takes 4 to 6
-  minutes of it.
+- CI runs `make mutants` as well, so it is aimed at half an hour rather than ten minutes. The
+  full-size top-level build alone takes 4 to 6 minutes of it.
+- `make mutants` has not been timed on an idle machine. Its target is 6 minutes on 8 idle cores,
+  and every run so far shared the cores with other jobs.
 - The synthesis flop mapping overstates sequential area, and the macro pin polarities of the
   fakeregfile wrapper are assumed from the Liberty file, which has no function.
 - The scoreboard matches an LSU request to the oldest in-flight op whose next row has that
