@@ -117,7 +117,9 @@ while IFS=$'\t' read -r id _ _ _ _ test; do
   echo "$(build_time "$test") mutant $id $test"
 done <"$out/rows.tsv" | sort -k 1,1nr | cut -d ' ' -f 2- >"$out/mutant.jobs"
 while IFS=$'\t' read -r id proof _; do
-  [[ -f $out/$id/applied ]] && echo "proof $id $proof"
+  if [[ -f $out/$id/applied ]]; then
+    echo "proof $id $proof"
+  fi
 done < <(awk -F '\t' 'NR == FNR { want[$1]; next } $1 in want' "$out/rows.tsv" "$out/waivers.tsv") \
   >>"$out/mutant.jobs"
 run_jobs "$out/mutant.jobs"
