@@ -98,8 +98,9 @@ Every catching test must first pass on an unmutated copy built the same way. A b
 past its wall-clock limit is no kill, while a failed check, a testbench watchdog or an RTL assertion
 that stops the run is a kill. Any row that is not killed fails the target unless it is waived in
 dv/mutants/waivers.tsv and its equivalence proof passes in the same run. The last `time make
-mutants` killed 29 rows (12 of them through an RTL assertion) and waived m28. It took 11 min 32 s
-and 13.7 CPU minutes, with the 8 cores shared by other jobs at a load average near 30. The m28 row changes `<` to `<=`
+mutants` killed 29 rows (12 of them through an RTL assertion) and waived m28. It took 6 min 32 s
+and 13.8 CPU minutes, with the 8 cores shared by other jobs (load average 8 at the start and 22 at
+the end). The m28 row changes `<` to `<=`
 in the C shift clamp of mxu_res_lane, and at the boundary both branches give a shift of 0. Its
 Yosys proof (dv/mutants/m28_equiv.ys, with equiv_make, equiv_simple and equiv_induct) fails the
 target if any cell stays unproven. The drawing rule in dv/mutants/draw.sh puts 15 rows in control
