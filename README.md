@@ -93,17 +93,16 @@ modulo 2^32 (k-induction, INT formats), the queue issues in order with nothing l
 
 `make mutants` applies each of the 30 rows of dv/mutants/mutants.tsv to its own copy of the tree,
 then builds and runs the row's unit testbench from that copy. The array and result-stage benches
-are built at a 4x4 array (MUTANT_SIZE), the C++ is compiled at -O0, and eight builds run at a time.
+are built at a 4x4 array (MUTANT_SIZE), the C++ is compiled at -O0, and one build runs per core.
 Every catching test must first pass on an unmutated copy built the same way. A build error or a run
 past its wall-clock limit is no kill, while a failed check, a testbench watchdog or an RTL assertion
 that stops the run is a kill. Any row that is not killed fails the target unless it is waived in
 dv/mutants/waivers.tsv and its equivalence proof passes in the same run. The last `time make
 mutants` killed 29 rows (12 of them through an RTL assertion) and waived m28. It took 6 min 32 s
 and 13.8 CPU minutes, with the 8 cores shared by other jobs (load average 8 at the start and 22 at
-the end). The m28 row changes `<` to `<=`
-in the C shift clamp of mxu_res_lane, and at the boundary both branches give a shift of 0. Its
-Yosys proof (dv/mutants/m28_equiv.ys, with equiv_make, equiv_simple and equiv_induct) fails the
-target if any cell stays unproven. The drawing rule in dv/mutants/draw.sh puts 15 rows in control
+the end). The m28 row changes `<` to `<=` in the C shift clamp of mxu_res_lane, and at the
+boundary both branches give a shift of 0. Its Yosys proof (dv/mutants/m28_equiv.ys, with
+equiv_make, equiv_simple and equiv_induct) fails the target if any cell stays unproven. The drawing rule in dv/mutants/draw.sh puts 15 rows in control
 logic and 15 in the datapath. Note that m14, a swap of the rotator mux arms in mxu_trf_rot, counts
 as control only because the word stage contains tag.
 
