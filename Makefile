@@ -15,7 +15,7 @@ YOSYS     ?= yosys
 
 all: ci
 
-ci: lint coverage elab formal
+ci: lint coverage elab formal mutants
 
 # LINT
 lint:
@@ -58,7 +58,7 @@ model:
 	bash model/run.sh $(BUILD)/model
 
 # MUTANTS
-# A subset runs with MUTANTS="m01 m02".
+# A subset runs with MUTANTS="m01 m02". MUTANT_SIZE sets the array of the unit builds.
 mutants:
 	bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANTS)
 

@@ -5,6 +5,7 @@ out=${1:?build folder}
 shift
 jobs=${JOBS:-$(nproc)}
 limit=${TEST_TIMEOUT:-300}
+# CXX_OPT (for example -O0) sets the C++ optimization of every build.
 known_list=dv/tests/known_issues.txt
 top_list=dv/tests/tests.list
 coverage=${COVERAGE:-0}
@@ -34,6 +35,10 @@ for dir in dv/unit/*/; do
   done
   [[ -f rtl/mxu_$part.f ]] && lists+=" -f rtl/mxu_$part.f"
   bench=${dir}tb_$unit.sv
+  # UNIT_SIZE builds every bench that takes the array size at ROWS = COLS = UNIT_SIZE.
+  if [[ -n ${UNIT_SIZE:-} ]] && grep -qs 'parameter int ROWS' "$bench"; then
+    lists+=" -GROWS=$UNIT_SIZE -GCOLS=$UNIT_SIZE"
+  fi
   grep -qs "$bench" "${dir}tb.f" && bench=
   echo "unit_$unit tb_$unit $lists -f ${dir}tb.f $bench" >>"$out/builds.txt"
   echo "tb_$unit unit_$unit 1" >>"$out/runs.txt"
@@ -74,7 +79,8 @@ build_one() {
   local rc=0 start=$SECONDS
   local flags=()
   ((coverage)) && flags=(--coverage-line --coverage-user)
-  verilator --binary --timing --assert -Wno-fatal -O2 "${flags[@]}" --top-module "$top" "$@" \
+  verilator --binary --timing --assert -Wno-fatal -O2 ${CXX_OPT:+-CFLAGS "$CXX_OPT"} "${flags[@]}" \
+    --top-module "$top" "$@" \
     -Mdir "$out/$name" >"$out/logs/build_$name.log" 2>&1 || rc=$?
   echo "$rc" >"$out/status/build_$name"
   echo "built $name in $((SECONDS - start)) s, exit $rc"

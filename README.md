@@ -50,13 +50,13 @@ The test command is `make ci`, which CI runs through .ci/run.
 
 | target | what it does |
 |---|---|
-| make ci | lint, coverage (the test runs), elab and formal |
+| make ci | lint, coverage (the test runs), elab, formal and mutants |
 | make lint | Verilator -Wall and slang on the full-size and 4x4 builds |
 | make test | every unit testbench and every top-level test in dv/tests/tests.list |
 | make coverage | the runs of make test with line and user coverage, failing below 90% of the lines or branches of rtl/ |
 | make elab | Yosys reads the design at 4x4 and checks for latches, loops, undriven and multiply driven nets |
 | make model | the two Murphi models (needs the Debian package rumur), outside CI |
-| make mutants | the one-line RTL faults of dv/mutants/mutants.tsv against their tests, outside CI |
+| make mutants | the 30 one-line RTL faults of dv/mutants/mutants.tsv against their unit tests, and the proofs of the waived rows |
 | make synth | full-size synthesis for ASAP7 and OpenSTA at the slow corner, outside CI |
 | make formal | SymbiYosys proofs at a 2x2 array and the same properties in Verilator |
 | make gl | the 4x4 netlist from unknown state in Icarus with one INT8 tile multiply, outside CI |
