@@ -611,9 +611,8 @@ of the flop models, which a zero-delay run does not use. Icarus cannot parse the
      - RESULT: PASS, every op done and the unit idle 67 cycles after reset
 
 The check has been run with one reset, one MMA case and no faults or flushes. The RTL cross-check
-fails at 4x4 on the ``a_read_in_range`` assertion of the store buffer, which is listed in the
-known-issues list. A Verilator build of the same testbench with SYNTHESIS defined, which leaves
-the RTL assertions out, passes in the same 67 cycles as the netlist.
+(``make gl GL_STEPS=rtl``, Verilator with the RTL assertions on) passes in the same 67 cycles as
+the netlist.
 
 To make sure that the check can fail, we ran it on two planted faults, each in a copy. A copy of
 the netlist whose ``o_idle`` flop holds its own output never leaves X, and the test fails on
