@@ -5,6 +5,8 @@ class mxu_tb_env;
   mxu_tb_lsu lsu;
   mxu_tb_core core;
   mxu_tb_scoreboard sb;
+  mxu_tb_item item;  // the last drawn micro-op
+  mxu_tb_payload payload;  // the last drawn tile image
 
   int cycle;
   event tick;
@@ -46,6 +48,8 @@ class mxu_tb_env;
     lsu      = new(cfg);
     core     = new(cfg);
     sb       = new(model, lsu);
+    item     = new();
+    payload  = new();
   endfunction
 
   function void error(string message);
@@ -123,9 +127,14 @@ class mxu_tb_env;
       if (!mem_idle_seen) error("LSU request before i_mem_idle was seen after reset");
       if (req_waiting && s_req != req_waiting_data) error("LSU request changed before taken");
       if (lsu.ready) begin
-        string violation = lsu.take(s_req, cycle);
-        if (violation != "") error(violation);
+        string violation;
+        int row = -1;
+
+        // The scoreboard names the row first, so the LSU can aim faults at rows.
         sb.request(s_req);
+        if (sb.tag_op[s_req.tag] != null) row = sb.tag_row[s_req.tag];
+        violation = lsu.take(s_req, cycle, row);
+        if (violation != "") error(violation);
         req_waiting = 1'b0;
       end else begin
         req_waiting      = 1'b1;
@@ -245,6 +254,7 @@ class mxu_tb_env;
 
   // Returns the program number of the op
   function int push(uop_t u);
+    if (trace) $display("%0d push %0d %h", cycle, core.numbers, u);
     core.push(u);
     return core.numbers - 1;
   endfunction
@@ -259,6 +269,27 @@ class mxu_tb_env;
   function void load_tile(int tile, addr_t base, row_data_t rows[ROWS]);
     for (int r = 0; r < ROWS; r++) mem_write(base + addr_t'(r * ROW_BYTES), rows[r]);
     void'(push(mk_load(tile, base)));
+  endfunction
+
+  // Pushes the drawn op. A LOAD first gets the payload in every byte of its rows
+  // that the model does not know, so it never reads undefined memory. Known bytes
+  // are left alone, because an issued STORE may still be on its way to them.
+  function int push_item();
+    uop_t u = item.uop;
+    if (u.op == OP_LOAD && int'(u.tile) < N_TILES) begin
+      for (int r = int'(u.row); r < ROWS; r++) begin
+        addr_t a = row_addr(u, r);
+        for (int n = 0; n < ROW_BYTES; n++) begin
+          addr_t byte_addr = a + addr_t'(n);
+          if (!model.mem_bytes.exists(byte_addr)) begin
+            lsu.mem[byte_addr]         = payload.rows[r][8*n+:8];
+            model.mem_bytes[byte_addr] = payload.rows[r][8*n+:8];
+          end
+        end
+        sb.check_addr[a] = 1'b1;
+      end
+    end
+    return push(u);
   endfunction
 
   function void load_random_tile(int tile, addr_t base);

@@ -17,6 +17,8 @@ class mxu_tb_lsu;
   lsu_entry_t open_q[$];
   bit tag_open[N_TAGS];
   int hold_until = -1;  // no response before this cycle
+  bit ready_state;  // value of the current ready burst
+  int ready_left;  // cycles left in the current ready burst
 
   // drive for the next cycle
   bit ready;
@@ -60,8 +62,16 @@ class mxu_tb_lsu;
     fault_once[a] = cause;
   endfunction
 
-  // A request taken at the end of this cycle. Returns a contract violation or "".
-  function string take(mem_req_t q, int cycle);
+  function int draw_latency();
+    if (cfg.lat_shape == LAT_SKEWED && $urandom_range(99, 0) >= cfg.long_pct) begin
+      return $urandom_range(cfg.lat_min + 3, cfg.lat_min);
+    end
+    return $urandom_range(cfg.lat_max, cfg.lat_min);
+  endfunction
+
+  // A request taken at the end of this cycle, for the given row of its op (-1 when
+  // unknown). Returns a contract violation or "".
+  function string take(mem_req_t q, int cycle, int row = -1);
     lsu_entry_t e;
     if (tag_open[q.tag]) return $sformatf("tag %0d reused while outstanding", q.tag);
     if (open_q.size() + int'(rsp_valid) >= N_TAGS) return "more than 32 requests outstanding";
@@ -70,7 +80,7 @@ class mxu_tb_lsu;
     e.write = q.write;
     e.addr  = q.addr;
     e.stale = 1'b0;
-    e.due   = cycle + $urandom_range(cfg.lat_max, cfg.lat_min);
+    e.due   = cycle + draw_latency();
     if (latency_once.exists(q.addr)) begin
       e.due = cycle + latency_once[q.addr];
       latency_once.delete(q.addr);
@@ -81,7 +91,8 @@ class mxu_tb_lsu;
       e.fault = 1'b1;
       e.cause = fault_once[q.addr];
       fault_once.delete(q.addr);
-    end else if (cfg.fault_per_mille > 0 && $urandom_range(999, 0) < cfg.fault_per_mille) begin
+    end else if (cfg.fault_per_mille > 0 && (row < 0 || cfg.fault_rows[row]) &&
+                 $urandom_range(999, 0) < cfg.fault_per_mille) begin
       e.fault = 1'b1;
       e.cause = cause_t'($urandom_range(15, 1));
     end
@@ -123,7 +134,7 @@ class mxu_tb_lsu;
     rsp_stale = 1'b0;
     if (next_cycle >= hold_until) begin
       foreach (open_q[n]) begin
-        if (open_q[n].due <= next_cycle) due_q.push_back(n);
+        if (n < cfg.reorder_window && open_q[n].due <= next_cycle) due_q.push_back(n);
       end
     end
 
@@ -139,7 +150,16 @@ class mxu_tb_lsu;
       rsp_write = open_q[n].write;
       open_q.delete(n);
     end
-    ready = ($urandom_range(99, 0) < cfg.req_ready_pct);
+    if (cfg.ready_burst_max <= 1) begin
+      ready = ($urandom_range(99, 0) < cfg.req_ready_pct);
+    end else begin
+      if (ready_left <= 0) begin
+        ready_state = ($urandom_range(99, 0) < cfg.req_ready_pct);
+        ready_left  = $urandom_range(cfg.ready_burst_max, 1);
+      end
+      ready_left--;
+      ready = ready_state;
+    end
     idle  = (open_q.size() == 0) && !rsp_valid;
   endfunction
 endclass

@@ -3,19 +3,6 @@ package mxu_tb_pkg;
   import mxu_pkg::*;
   import mxu_ref_pkg::*;
 
-  // KNOBS
-  class mxu_tb_cfg;
-    int lat_min = 4;
-    int lat_max = 30;
-    int req_ready_pct = 100;
-    int fault_per_mille = 0;  // random LSU faults per 1000 requests
-    int gap_pct = 0;  // chance of an idle cycle before each offered micro-op
-    int flush_per_mille = 0;  // random core flushes per 1000 cycles
-    int trap_flush_max = 4;  // cycles from the trap to the core's flush
-    bit read_back = 1;  // store every tile at the end of the test
-    bit flush_on_fault = 0;  // the core flushes in the cycle of each fault response
-  endclass
-
   // MICRO-OP BUILDERS
   // Fields an op does not use are filled with random bits, since the unit must
   // ignore them.
@@ -134,6 +121,8 @@ package mxu_tb_pkg;
     uop_t u;
     int   number;
   } prog_t;
+
+  `include "mxu_tb_stim.svh"
 
   `include "mxu_tb_lsu.svh"
 
