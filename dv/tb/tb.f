@@ -10,4 +10,5 @@ dv/tb/mxu_tb_tests_pkg.sv
 dv/tb/tests/mxu_fp_tests.sv
 dv/tb/tests/mxu_csr_tests.sv
 dv/tb/tests/mxu_replay_tests.sv
+dv/tb/tests/mxu_crand_tests.sv
 dv/tb/tb_top.sv

@@ -58,6 +58,7 @@ module tb_top;
     if (test == null) test = mxu_tb_fp_tests_pkg::make_test(env, test_name);
     if (test == null) test = mxu_tb_csr_tests_pkg::make_test(env, test_name);
     if (test == null) test = mxu_tb_replay_tests_pkg::make_test(env, test_name);
+    if (test == null) test = mxu_tb_crand_tests_pkg::make_test(env, test_name);
     if (test == null) begin
       $display("RESULT: FAIL %s unknown test", test_name);
       $fatal(1, "unknown test");
