@@ -25,11 +25,11 @@ as a second thread that pushes micro-ops and waits on the loop.
   the discarded ops in the same way. Random flushes can be enabled per test.
 - The LSU model keeps a byte memory, takes requests under a random ready, and answers each after a
   random latency (uniform 4 to 30 cycles by default), picking a random response among those that
-  are due, so responses are reordered. Writes land in request order when they are taken, and a
-  faulted write lands nowhere. Faults come from a per-address list (one access each, with an
-  optional latency) or at a random rate. ``i_mem_idle`` is high when no request is held.
-  Responses to requests taken before a reset are still sent, as a real LSU would, and the unit
-  must drop them.
+  are due and inside the reorder window, so responses are reordered. Writes land in request order
+  when they are taken, and a faulted write lands nowhere. Faults come from a per-address list (one
+  access each, with an optional latency) or at a random rate on chosen rows. ``i_mem_idle`` is
+  high when no request is held. Responses to requests taken before a reset are still sent, as a
+  real LSU would, and the unit must drop them.
 - The scoreboard feeds the reference model every issue and done report in the order the unit
   shows them. It matches every LSU request to the oldest issued LOAD or STORE whose next row has
   that address, and from the responses it computes the fault, restart row and cause that the done
@@ -37,6 +37,110 @@ as a second thread that pushes micro-ops and waits on the loop.
   are compared on the bytes the model knows. At the end of each test every tile is stored to
   memory and FFLAGS is read, and every memory row written by the test or the unit is compared
   with the model.
+
+Stimulus classes
+~~~~~~~~~~~~~~~~
+
+The random tests draw micro-ops, tile images and the behaviour of both models from three classes.
+``mxu_tb_env`` holds one object of each (``item``, ``payload`` and ``cfg``), so covergroups can
+sample the last draw. The older tests call ``$urandom`` directly and never randomize these
+objects, so their streams are as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Drawn by the solver
+     - Filled afterwards
+   * - ``mxu_tb_item``
+     - op kind, format, signedness, tiles, start row, stride class, base class, dependency shape
+     - the ``uop_t``, its base and stride, CSR address and write data, unused fields at random
+   * - ``mxu_tb_payload``
+     - fill kind and the rate of each FP class
+     - the 16 rows of a tile image, in ``post_randomize`` with ``$urandom``
+   * - ``mxu_tb_cfg``
+     - LSU latency, reorder window, ready rate and bursts, fault rate and rows, core gaps and
+       flush rate
+     - nothing
+
+Each mix in ``mxu_tb_item`` is a roll from 0 to 99, drawn with ``$urandom`` in ``pre_randomize``
+and cut by percentages that a test can change. With the rolls as rand fields, each call took
+about 150 ms instead of 6 ms in Verilator 5.052 and the mix came out skewed. Each mix lives in its
+own constraint block, and a test that constrains a field inline must turn that block off with
+``constraint_mode(0)``, because the two would contradict each other and the call would fail. A
+failed call fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Default mix
+     - Block
+   * - ``kind``
+     - MMA 40%, LOAD 18%, STORE 12%, ZERO 5%, READC 12%, CSRR 5%, CSRW 4%, reserved 4%
+     - ``c_kind_mix``
+   * - ``fmt``
+     - INT8 35%, INT4 25%, E4M3 20%, E5M2 20%, for an MMA that does not follow the previous C
+     - ``c_fmt_mix``
+   * - ``dep``
+     - of MMAs, 25% ``DEP_CHAIN`` (C and format of the previous MMA), 10% ``DEP_FMT_SWITCH`` (its
+       C in another format), 15% ``DEP_READ_LOAD`` (A or B is the tile of the previous LOAD); of
+       LOADs, 30% ``DEP_LOAD_READ`` (into the A or B of the previous MMA). ``DEP_NONE`` excludes
+       these relations.
+     - ``c_dep_mix``, ``c_dep_rules``
+   * - ``a_tile``, ``b_tile``
+     - A = B in 12% of MMAs
+     - ``c_ab_mix``
+   * - ``tile``
+     - reserved tiles 12 to 15 in 3% of LOADs and STOREs, otherwise all 12 tiles
+     - ``c_tile_mix``
+   * - ``row``
+     - LOAD and STORE from row 0 in 75%, otherwise any start row
+     - ``c_row_mix``
+   * - ``stride_class``
+     - 0 (6%), 32 (10%), 64 (52%), wide of 96 to 1024 bytes or -64 and -128 (17%), page of 4032
+       to 16,384 bytes or -4096 (15%)
+     - ``c_stride_mix``
+   * - ``base_class``
+     - row-aligned (72%), 32 bytes off a row (10%), one to four rows below a 4 KiB boundary
+       (15%), just below 2^64 so the rows wrap to 0 (3%)
+     - ``c_base_mix``
+
+Before a drawn LOAD is pushed, the test draws a payload and writes it into every byte of the
+LOAD's rows that the model does not yet know. Known bytes are left alone, because a STORE that has
+issued may still be on its way to them. ``mxu_tb_payload`` fills input tiles with random bytes,
+the INT extremes (0x80, 0x7F, 0xFF, 0x00 and neighbours), zero K-slices or FP8 bytes by class, and
+C tiles with random words, FP32 words by class or zeros. The FP classes are zero, subnormal,
+largest finite (FP32 exponent 250 to 254), NaN and infinity, at rates of at most 25%, 20%, 8%,
+0.2% and 0.3%.
+
+The defaults of ``mxu_tb_cfg`` are the fixed values of the older tests. When it is randomized it
+draws:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Default
+     - Drawn range
+   * - ``lat_shape``, ``lat_min``, ``lat_max``
+     - uniform 4 to 30
+     - uniform 4 to 30, or skewed with ``long_pct`` (5% to 25%) of responses over 4..6 to 40..80
+       and the rest within 4 cycles of the minimum
+   * - ``reorder_window``
+     - 32
+     - 1 (in order), 2, 4, 8 or 32 oldest open requests may answer
+   * - ``req_ready_pct``, ``ready_burst_max``
+     - 100%, 1
+     - 40% to 100%, ready held for runs of 1 to 12 cycles
+   * - ``fault_per_mille``, ``fault_rows``
+     - 0, every row
+     - 0 to 20 per 1000 requests on a random set of rows
+   * - ``gap_pct``, ``flush_per_mille``
+     - 0, 0
+     - 0% to 30% gaps, 0 to 6 flushes per 1000 cycles
+
+The block ``c_clean`` holds faults and flushes at zero, and the fault and reset tests turn it off.
 
 Checks made in every test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -154,6 +258,24 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
      - STOREs with stride 0 and 32 under reordered responses, and a stride-32 STORE faulting on
        row 9
      - overlapping rows, highest row wins, restart of an overlapping STORE
+   * - crand_mix
+     - 500 drawn ops of every kind and format under a drawn LSU configuration, three seeds
+     - every dependency shape, stride class and base class, INT and FP in one stream
+   * - crand_fp
+     - 400 drawn ops with E4M3 and E5M2 MMAs only, FP8 tiles and FP32 C tiles by class, two seeds
+     - FP chains, format switches and special values under reordering
+   * - crand_mem
+     - 300 drawn MMAs, LOADs, STOREs and READCs, no 64-byte stride
+     - zero, overlapping, negative and page-crossing strides, bases that wrap at 2^64
+   * - crand_fault_flush
+     - 400 drawn ops with faults (6 to 20 per 1000 requests on drawn rows) and random flushes,
+       two seeds
+     - replay, freeze and flush in random combinations
+   * - crand_reset
+     - four rounds of 120 drawn ops with a reset at a random point in all but the last, each round
+       with its own LSU configuration, two seeds
+     - reset under traffic with old responses still arriving, an op offered in the first cycle
+       after reset
 
 Cover points
 ~~~~~~~~~~~~
