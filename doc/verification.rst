@@ -85,8 +85,9 @@ failed call fails the test.
    * - ``dep``
      - of MMAs, 25% ``DEP_CHAIN`` (C and format of the previous MMA), 10% ``DEP_FMT_SWITCH`` (its
        C in another format), 15% ``DEP_READ_LOAD`` (A or B is the tile of the previous LOAD); of
-       LOADs, 30% ``DEP_LOAD_READ`` (into the A or B of the previous MMA). ``DEP_NONE`` excludes
-       these relations.
+       LOADs, 30% ``DEP_LOAD_READ`` (into the A or B of the previous MMA or the source of the
+       previous STORE) and 10% ``DEP_C_ACCESS`` (into the C of the previous MMA); of READCs, ZEROs
+       and STOREs, 35% ``DEP_C_ACCESS``. ``DEP_NONE`` excludes every one of these relations.
      - ``c_dep_mix``, ``c_dep_rules``
    * - ``a_tile``, ``b_tile``
      - A = B in 12% of MMAs

@@ -24,7 +24,8 @@ typedef enum logic [2:0] {
   DEP_CHAIN,       // MMA on the C of the previous MMA, same format
   DEP_FMT_SWITCH,  // MMA on the C of the previous MMA, other format
   DEP_READ_LOAD,   // MMA reads the tile of the previous LOAD
-  DEP_LOAD_READ    // LOAD into a tile that the previous MMA reads
+  DEP_LOAD_READ,   // LOAD into a tile that the previous MMA or STORE reads
+  DEP_C_ACCESS     // READC, ZERO, STORE or LOAD of the C of the previous MMA
 } dep_e;
 
 typedef enum logic [2:0] {
@@ -136,6 +137,8 @@ class mxu_tb_item;
   bit [6:0] switch_pct = 10;
   bit [6:0] read_load_pct = 15;
   bit [6:0] load_read_pct = 30;
+  bit [6:0] load_c_pct = 10;  // LOAD into the C of the previous MMA
+  bit [6:0] c_access_pct = 35;  // READC, ZERO and STORE of the C of the previous MMA
   bit [6:0] stride_pct[5] = '{6, 10, 52, 17, 15};  // indexed by stride_e
   bit [6:0] base_pct[4] = '{72, 10, 15, 3};  // indexed by base_e
   bit [6:0] row_zero_pct = 75;  // LOAD and STORE from row 0
@@ -146,7 +149,8 @@ class mxu_tb_item;
   bit [6:0] kind_cut[8];
   bit [6:0] fmt_cut[4];
   bit [6:0] dep_cut[3];
-  bit [6:0] load_dep_cut;
+  bit [6:0] load_dep_cut[2];
+  bit [6:0] c_access_cut;
   bit [6:0] stride_cut[5];
   bit [6:0] base_cut[4];
 
@@ -158,6 +162,8 @@ class mxu_tb_item;
   bit [2:0] last_b;
   bit       have_load;
   bit [2:0] last_load;  // input tile of the last LOAD
+  bit       have_store;
+  bit [3:0] last_store;
 
   // RESULT
   uop_t     uop;
@@ -169,7 +175,7 @@ class mxu_tb_item;
   // are constrained here for the mixes that a test turns off.
   constraint c_valid {
     stride_class inside {STRIDE_ZERO, STRIDE_HALF, STRIDE_ROW, STRIDE_WIDE, STRIDE_PAGE};
-    dep inside {DEP_NONE, DEP_CHAIN, DEP_FMT_SWITCH, DEP_READ_LOAD, DEP_LOAD_READ};
+    dep inside {DEP_NONE, DEP_CHAIN, DEP_FMT_SWITCH, DEP_READ_LOAD, DEP_LOAD_READ, DEP_C_ACCESS};
   }
 
   constraint c_kind_mix {
@@ -189,23 +195,40 @@ class mxu_tb_item;
     kind == OP_MMA && dep_roll >= dep_cut[0] && dep_roll < dep_cut[1] -> dep == DEP_FMT_SWITCH;
     kind == OP_MMA && dep_roll >= dep_cut[1] && dep_roll < dep_cut[2] -> dep == DEP_READ_LOAD;
     kind == OP_MMA && dep_roll >= dep_cut[2] -> dep == DEP_NONE;
-    kind == OP_LOAD && dep_roll < load_dep_cut -> dep == DEP_LOAD_READ;
-    kind == OP_LOAD && dep_roll >= load_dep_cut -> dep == DEP_NONE;
+    kind == OP_LOAD && dep_roll < load_dep_cut[0] -> dep == DEP_LOAD_READ;
+    kind == OP_LOAD && dep_roll >= load_dep_cut[0] && dep_roll < load_dep_cut[1] ->
+        dep == DEP_C_ACCESS;
+    kind == OP_LOAD && dep_roll >= load_dep_cut[1] -> dep == DEP_NONE;
+    kind inside {OP_STORE, OP_READC, OP_ZERO} && dep_roll < c_access_cut -> dep == DEP_C_ACCESS;
+    kind inside {OP_STORE, OP_READC, OP_ZERO} && dep_roll >= c_access_cut -> dep == DEP_NONE;
   }
 
   constraint c_dep_rules {
-    kind != OP_MMA && kind != OP_LOAD -> dep == DEP_NONE;
-    kind == OP_MMA -> dep != DEP_LOAD_READ;
-    kind == OP_LOAD -> dep inside {DEP_NONE, DEP_LOAD_READ};
-    !have_mma -> !(dep inside {DEP_CHAIN, DEP_FMT_SWITCH, DEP_LOAD_READ});
+    kind inside {OP_CSRR, OP_CSRW, OP_RSVD} -> dep == DEP_NONE;
+    kind == OP_MMA -> dep inside {DEP_NONE, DEP_CHAIN, DEP_FMT_SWITCH, DEP_READ_LOAD};
+    kind == OP_LOAD -> dep inside {DEP_NONE, DEP_LOAD_READ, DEP_C_ACCESS};
+    kind inside {OP_STORE, OP_READC, OP_ZERO} -> dep inside {DEP_NONE, DEP_C_ACCESS};
+    !have_mma -> !(dep inside {DEP_CHAIN, DEP_FMT_SWITCH, DEP_C_ACCESS});
+    !have_mma && !have_store -> dep != DEP_LOAD_READ;
     !have_load -> dep != DEP_READ_LOAD;
+
     dep == DEP_CHAIN -> c_tile == last_c && fmt == last_fmt;
     dep == DEP_FMT_SWITCH -> c_tile == last_c && fmt != last_fmt;
     dep == DEP_READ_LOAD -> a_tile == last_load || b_tile == last_load;
-    dep == DEP_LOAD_READ -> tile == 4'(last_a) || tile == 4'(last_b);
+    dep == DEP_LOAD_READ ->
+        (have_mma && (tile == 4'(last_a) || tile == 4'(last_b))) ||
+        (have_store && tile == last_store);
+    dep == DEP_C_ACCESS && kind inside {OP_READC, OP_ZERO} -> c_tile == last_c;
+    dep == DEP_C_ACCESS && kind inside {OP_LOAD, OP_STORE} -> tile == {2'b10, last_c};
+
+    // DEP_NONE names an op with none of these relations
     kind == OP_MMA && dep == DEP_NONE && have_mma -> c_tile != last_c;
     kind == OP_MMA && dep == DEP_NONE && have_load -> a_tile != last_load && b_tile != last_load;
-    kind == OP_LOAD && dep == DEP_NONE && have_mma -> tile != 4'(last_a) && tile != 4'(last_b);
+    kind == OP_LOAD && dep == DEP_NONE && have_mma ->
+        tile != 4'(last_a) && tile != 4'(last_b) && tile != {2'b10, last_c};
+    kind == OP_LOAD && dep == DEP_NONE && have_store -> tile != last_store;
+    kind == OP_STORE && dep == DEP_NONE && have_mma -> tile != {2'b10, last_c};
+    kind inside {OP_READC, OP_ZERO} && dep == DEP_NONE && have_mma -> c_tile != last_c;
   }
 
   // format of an MMA that does not follow the previous C
@@ -286,7 +309,9 @@ class mxu_tb_item;
     dep_cut[0]   = have_mma ? chain_pct : 7'd0;
     dep_cut[1]   = dep_cut[0] + (have_mma ? switch_pct : 7'd0);
     dep_cut[2]   = dep_cut[1] + (have_load ? read_load_pct : 7'd0);
-    load_dep_cut = have_mma ? load_read_pct : 7'd0;
+    load_dep_cut[0] = (have_mma || have_store) ? load_read_pct : 7'd0;
+    load_dep_cut[1] = load_dep_cut[0] + (have_mma ? load_c_pct : 7'd0);
+    c_access_cut    = have_mma ? c_access_pct : 7'd0;
   endfunction
 
   function void post_randomize();
@@ -317,6 +342,10 @@ class mxu_tb_item;
     if (kind == OP_LOAD && int'(tile) < N_IN_TILES) begin
       have_load = 1'b1;
       last_load = tile[2:0];
+    end
+    if (kind == OP_STORE && int'(tile) < N_TILES) begin
+      have_store = 1'b1;
+      last_store = tile;
     end
   endfunction
 
@@ -350,8 +379,9 @@ class mxu_tb_item;
   endfunction
 
   function void forget();
-    have_mma  = 1'b0;
-    have_load = 1'b0;
+    have_mma   = 1'b0;
+    have_load  = 1'b0;
+    have_store = 1'b0;
   endfunction
 
   function string show();

@@ -88,7 +88,7 @@ package mxu_tb_crand_tests_pkg;
 
     // The draws must reach every shape that the test is meant to exercise.
     function void require_all_shapes();
-      for (int n = 0; n <= int'(DEP_LOAD_READ); n++) begin
+      for (int n = 0; n <= int'(DEP_C_ACCESS); n++) begin
         require(deps.exists(dep_e'(n)), $sformatf("no %s was drawn", dep_e'(n)));
       end
       for (int n = 0; n <= int'(STRIDE_PAGE); n++) begin
