@@ -103,8 +103,8 @@ failed call fails the test.
        to 16,384 bytes or -4096 (15%)
      - ``c_stride_mix``
    * - ``base_class``
-     - row-aligned (72%), 32 bytes off a row (10%), one to four rows below a 4 KiB boundary
-       (15%), just below 2^64 so the rows wrap to 0 (3%)
+     - row-aligned (70%), 32 bytes off a row (10%), one to four rows below a 4 KiB boundary
+       (15%), just below 2^64 so the rows wrap to 0 (5%)
      - ``c_base_mix``
 
 Before a drawn LOAD is pushed, the test draws a payload and writes it into every byte of the
@@ -268,6 +268,10 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
    * - crand_mem
      - 300 drawn MMAs, LOADs, STOREs and READCs, no 64-byte stride
      - zero, overlapping, negative and page-crossing strides, bases that wrap at 2^64
+   * - crand_dense
+     - 500 drawn MMAs, LOADs, STOREs, READCs and ZEROs with no gaps, a ready LSU and raised
+       dependency shares (chain 40%, C access 60%), two seeds
+     - slot and hazard timing when most ops depend on the one before
    * - crand_fault_flush
      - 400 drawn ops with faults (6 to 20 per 1000 requests on drawn rows) and random flushes,
        two seeds

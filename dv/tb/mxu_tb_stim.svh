@@ -140,7 +140,7 @@ class mxu_tb_item;
   bit [6:0] load_c_pct = 10;  // LOAD into the C of the previous MMA
   bit [6:0] c_access_pct = 35;  // READC, ZERO and STORE of the C of the previous MMA
   bit [6:0] stride_pct[5] = '{6, 10, 52, 17, 15};  // indexed by stride_e
-  bit [6:0] base_pct[4] = '{72, 10, 15, 3};  // indexed by base_e
+  bit [6:0] base_pct[4] = '{70, 10, 15, 5};  // indexed by base_e
   bit [6:0] row_zero_pct = 75;  // LOAD and STORE from row 0
   bit [6:0] rsvd_tile_pct = 3;  // LOAD and STORE of tiles 12 to 15
   bit [6:0] same_ab_pct = 12;

@@ -181,6 +181,45 @@ package mxu_tb_crand_tests_pkg;
     endtask
   endclass
 
+  // DENSE DEPENDENT STREAM
+  // No gaps, a ready LSU and most ops tied to the one before
+  class crand_dense_test extends crand_test;
+    function new(mxu_tb_env env, string name);
+      super.new(env, name, 500);
+      env.item.c_kind_mix.constraint_mode(0);
+      env.item.chain_pct     = 40;
+      env.item.switch_pct    = 20;
+      env.item.read_load_pct = 25;
+      env.item.load_read_pct = 50;
+      env.item.load_c_pct    = 20;
+      env.item.c_access_pct  = 60;
+    endfunction
+
+    virtual function bit draw_cfg();
+      return env.cfg.randomize() with {
+        gap_pct == 0;
+        req_ready_pct >= 90;
+        lat_shape == LAT_UNIFORM;
+        reorder_window == N_TAGS;
+      };
+    endfunction
+
+    virtual function bit draw_op();
+      return env.item.randomize() with {
+        kind_roll < 55 -> kind == OP_MMA;
+        kind_roll >= 55 && kind_roll < 75 -> kind == OP_LOAD;
+        kind_roll >= 75 && kind_roll < 85 -> kind == OP_STORE;
+        kind_roll >= 85 && kind_roll < 95 -> kind == OP_READC;
+        kind_roll >= 95 -> kind == OP_ZERO;
+      };
+    endfunction
+
+    task body();
+      super.body();
+      require_all_shapes();
+    endtask
+  endclass
+
   // FAULTS AND FLUSHES
   class crand_fault_flush_test extends crand_test;
     function new(mxu_tb_env env, string name);
@@ -279,6 +318,10 @@ package mxu_tb_crand_tests_pkg;
       end
       "crand_mem": begin
         crand_mem_test t = new(env, name);
+        return t;
+      end
+      "crand_dense": begin
+        crand_dense_test t = new(env, name);
         return t;
       end
       "crand_fault_flush": begin

@@ -82,8 +82,8 @@ specification's.
 in their own runs and stand in the block run as timing models. The dbuf_stream figure is bounded by
 the port, because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1 KiB in 16 cycles.
 
-`make test` runs 9 unit testbenches and 42 top-level runs at fixed seeds from random initial
-state (the five constrained-random tests run on two or three seeds each). `.ci/run` (lint, test and elab) took 6 min 42 s on an idle 8-core machine when the suite had
+`make test` runs 9 unit testbenches and 44 top-level runs at fixed seeds from random initial
+state (the six constrained-random tests run on one to three seeds each). `.ci/run` (lint, test and elab) took 6 min 42 s on an idle 8-core machine when the suite had
 37 tests. The last run, with all 41 and other jobs on the machine, took 11 min 49 s.
 
 `make formal` proves at a 2x2 array with 2 K pairs a step and 16 steps (about 7 minutes): the
