@@ -44,7 +44,8 @@ Stimulus classes
 The random tests draw micro-ops, tile images and the behaviour of both models from three classes.
 ``mxu_tb_env`` holds one object of each (``item``, ``payload`` and ``cfg``), so covergroups can
 sample the last draw. The older tests call ``$urandom`` directly and never randomize these
-objects, so their streams are as before.
+objects, and under the default configuration the LSU and core models make the same ``$urandom``
+calls as before.
 
 .. list-table::
    :header-rows: 1
@@ -64,8 +65,9 @@ objects, so their streams are as before.
      - nothing
 
 Each mix in ``mxu_tb_item`` is a roll from 0 to 99, drawn with ``$urandom`` in ``pre_randomize``
-and cut by percentages that a test can change. With the rolls as rand fields, each call took
-about 150 ms instead of 6 ms in Verilator 5.052 and the mix came out skewed. Each mix lives in its
+and cut by percentages that a test can change. In a standalone run of 500 draws in Verilator
+5.052 on a loaded machine, a call took about 150 ms with the rolls as rand fields and about 6 ms
+with them drawn this way, and the rand rolls also skewed the mix. Each mix lives in its
 own constraint block, and a test that constrains a field inline must turn that block off with
 ``constraint_mode(0)``, because the two would contradict each other and the call would fail. A
 failed call fails the test.
