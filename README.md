@@ -62,7 +62,8 @@ The test command is `make ci`, which CI runs through .ci/run.
 | make gl | the 4x4 netlist from unknown state in Icarus with one INT8 tile multiply, outside CI |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, OpenSTA and the OpenROAD flow's ASAP7
-platform. The vector generators need numpy and ml-dtypes, which .ci/run installs.
+platform. The vector generators need numpy and ml-dtypes, and randomize() in the top-level
+testbench needs the z3 solver. .ci/run installs all three.
 
 ## Measured results
 
@@ -87,8 +88,8 @@ specification's.
 in their own runs and stand in the block run as timing models. The dbuf_stream figure is bounded by
 the port, because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1 KiB in 16 cycles.
 
-`make test` runs 9 unit testbenches and 32 top-level tests at fixed seeds from random initial
-state. `.ci/run` (lint, test and elab) took 6 min 42 s on an idle 8-core machine when the suite had
+`make test` runs 9 unit testbenches and 44 top-level runs at fixed seeds from random initial
+state (the six constrained-random tests run on one to three seeds each). `.ci/run` (lint, test and elab) took 6 min 42 s on an idle 8-core machine when the suite had
 37 tests. The last run, with all 41 and other jobs on the machine, took 11 min 49 s.
 
 `make gl` synthesizes the 4x4 top flat for ASAP7 with the RAM wrapper kept as a black box, and
