@@ -1,79 +1,3 @@
-localparam int SB_SLOTS = 8;  // memory ops in flight, twice the contexts
-localparam int SEARCH_LIMIT = 100000;  // state steps per port event
-
-typedef enum int {
-  REQ_EV_ISSUE,
-  REQ_EV_REQUEST,
-  REQ_EV_RESPONSE,
-  REQ_EV_DONE
-} req_event_e;
-
-// A port event that bears on which op and row each LSU request belongs to
-class mxu_tb_req_event;
-  req_event_e kind;
-  int slot;  // issue and done
-  int row;  // start row of an issue
-  mem_req_t q;
-  mem_rsp_t r;
-  mem_done_t d;
-  mxu_tb_op ops[SB_SLOTS];  // ops in flight at a request
-  bit data_ok[SB_SLOTS][ROWS];  // write data equals the model's row
-endclass
-
-// Request tracking state: progress and faults of each op, owner of each tag
-class mxu_tb_req_state;
-  int next_row[SB_SLOTS];
-  int open_rows[SB_SLOTS];
-  bit fault[SB_SLOTS];
-  int fault_row[SB_SLOTS];
-  cause_t fault_cause[SB_SLOTS];
-  int tag_slot[N_TAGS];  // -1 when the tag is free
-  int tag_row[N_TAGS];
-
-  function new();
-    foreach (tag_slot[n]) tag_slot[n] = -1;
-  endfunction
-
-  function mxu_tb_req_state copy();
-    copy             = new();
-    copy.next_row    = next_row;
-    copy.open_rows   = open_rows;
-    copy.fault       = fault;
-    copy.fault_row   = fault_row;
-    copy.fault_cause = fault_cause;
-    copy.tag_slot    = tag_slot;
-    copy.tag_row     = tag_row;
-  endfunction
-
-  function void start(int slot, int row);
-    next_row[slot]    = row;
-    open_rows[slot]   = 0;
-    fault[slot]       = 1'b0;
-    fault_row[slot]   = 0;
-    fault_cause[slot] = '0;
-  endfunction
-
-  function string key();
-    key = "";
-    foreach (next_row[n]) begin
-      key = {
-        key,
-        $sformatf(
-            "%0d.%0d.%0d.%0d.%0d ",
-            next_row[n],
-            open_rows[n],
-            fault[n],
-            fault_row[n],
-            fault_cause[n]
-        )
-      };
-    end
-    foreach (tag_slot[n]) begin
-      if (tag_slot[n] >= 0) key = {key, $sformatf("%0d:%0d.%0d ", n, tag_slot[n], tag_row[n])};
-    end
-  endfunction
-endclass
-
 class mxu_tb_scoreboard;
   mxu_ref_model model;
   mxu_tb_lsu lsu;
@@ -83,14 +7,10 @@ class mxu_tb_scoreboard;
   int model_errors;
 
   mxu_tb_op result_q[$];  // READC and CSRR, due one cycle after issue
-  mxu_tb_op mem_q[$];  // issued memory ops without a done report
+  mxu_tb_op mem_q[$];  // issued memory ops without a done report, in issue order
   mxu_tb_cov cov;
-  mxu_tb_op slot_op[SB_SLOTS];
-  mxu_tb_req_state base;  // state before the first logged event
-  mxu_tb_req_event log[$];  // events since the memory port was last empty
-  mxu_tb_req_state path[$];  // state after each logged event
-  int choice[$];  // candidate taken at each logged request
-  bit dead_end[string];  // states from which the rest of the log cannot be met
+  mxu_tb_op tag_op[N_TAGS];  // null when the tag is free
+  int tag_row[N_TAGS];
   bit check_addr[addr_t];
   int freeze_cycle = -1;  // first fault response since the freeze last lifted
   bit trap_open;  // trap pulsed and no flush after it yet
@@ -105,14 +25,13 @@ class mxu_tb_scoreboard;
   int traps;
   int fault_dones;
   int compared_rows;
-  int shared_requests;  // requests that were the next row of two ops
+  int shared_requests;  // requests whose address was also the next row of a younger op
 
   function new(mxu_ref_model model, mxu_tb_lsu lsu);
     this.model = model;
     this.lsu   = lsu;
     cov        = new(model);
     foreach (last_c_write[n]) last_c_write[n] = -1000;
-    restart_log();
   endfunction
 
   function void error(string message);
@@ -196,208 +115,71 @@ class mxu_tb_scoreboard;
     cov.issued(op, cycle);
     model.issued(op.u);
     if (op.is_mem()) begin
-      int slot = -1;
-      foreach (slot_op[n]) if (slot < 0 && slot_op[n] == null) slot = n;
-      if (slot < 0) begin
-        error($sformatf("%s issued with %0d memory ops in flight", op.show(), SB_SLOTS));
-      end else begin
-        mxu_tb_req_event e = new();
-        e.kind = REQ_EV_ISSUE;
-        e.slot = slot;
-        e.row = int'(op.u.row);
-        slot_op[slot] = op;
-        void'(extend(e));
-      end
-      op.next_row = int'(op.u.row);
+      op.next_row    = int'(op.u.row);
+      op.open_rows   = 0;
+      op.fault       = 1'b0;
+      op.fault_row   = '0;
+      op.fault_cause = '0;
       mem_q.push_back(op);
     end
     if (op.has_result()) result_q.push_back(op);
   endfunction
 
-  // REQUEST ORDER
-  // Rows of one op go out in increasing order from its start row, and the interface
-  // leaves the order between ops free. A request that is the next row of two ops
-  // has two readings. We keep one reading of the whole log that meets every event
-  // (the oldest op first where there is a choice) and search the other choices only
-  // when a later event contradicts it.
-  function mxu_tb_req_state now();
-    return path.size() > 0 ? path[$] : base;
-  endfunction
-
-  function void restart_log();
-    base = new();
-    log.delete();
-    path.delete();
-    choice.delete();
-    dead_end.delete();
-  endfunction
-
-  // Slots that can own the request in this state, oldest op first
-  function void candidates(mxu_tb_req_state state, mxu_tb_req_event e, output int slots[$]);
-    slots.delete();
-    foreach (e.ops[s]) begin
-      int row = state.next_row[s];
-      if (e.ops[s] == null || row >= ROWS || (e.ops[s].u.op == OP_STORE) != e.q.write) continue;
-      if (row_addr(e.ops[s].u, row) != e.q.addr || (e.q.write && !e.data_ok[s][row])) continue;
-      slots.push_back(s);
-    end
-    slots.sort() with (e.ops[item].issue_cycle);
-  endfunction
-
-  function int options(mxu_tb_req_state state, mxu_tb_req_event e);
-    int slots[$];
-    if (e.kind != REQ_EV_REQUEST) return 1;
-    candidates(state, e, slots);
-    return slots.size();
-  endfunction
-
-  // The state after the event with the given choice, or null if the event contradicts it
-  function mxu_tb_req_state apply(mxu_tb_req_state state, mxu_tb_req_event e, int pick);
-    mxu_tb_req_state next;
-    case (e.kind)
-      REQ_EV_ISSUE: begin
-        next = state.copy();
-        next.start(e.slot, e.row);
-      end
-      REQ_EV_REQUEST: begin
-        int slots[$];
-        int s;
-        candidates(state, e, slots);
-        if (pick >= slots.size()) return null;
-        s    = slots[pick];
-        next = state.copy();
-        next.tag_slot[e.q.tag] = s;
-        next.tag_row[e.q.tag] = next.next_row[s];
-        next.next_row[s]++;
-        next.open_rows[s]++;
-      end
-      REQ_EV_RESPONSE: begin
-        int s = state.tag_slot[e.r.tag];
-        int row = state.tag_row[e.r.tag];
-        if (s < 0) return null;
-        next = state.copy();
-        next.tag_slot[e.r.tag] = -1;
-        next.open_rows[s]--;
-        if (e.r.fault && (!next.fault[s] || row < next.fault_row[s])) begin
-          next.fault_row[s]   = row;
-          next.fault_cause[s] = e.r.cause;
-        end
-        if (e.r.fault) next.fault[s] = 1'b1;
-      end
-      REQ_EV_DONE: begin
-        if (state.next_row[e.slot] != ROWS || state.open_rows[e.slot] != 0) return null;
-        if (done_report(e.d.id, state, e.slot) != e.d) return null;
-        next = state.copy();
-        next.start(e.slot, ROWS);
-      end
-      default: ;
-    endcase
-    return next;
-  endfunction
-
-  // Appends the event and finds a reading of the log that meets it. Returns 0, with
-  // the log unchanged, when no reading does.
-  function bit extend(mxu_tb_req_event e);
-    mxu_tb_req_state kept_path[$] = path;
-    int kept_choice[$] = choice;
-    int last;
-    int k;
-    int pick = 0;
-    int steps = 0;
-
-    log.push_back(e);
-    last = log.size() - 1;
-    k    = last;
-    while (k <= last) begin
-      mxu_tb_req_state state = (k == 0) ? base : path[k-1];
-      mxu_tb_req_state next = null;
-      int count = options(state, log[k]);
-      for (; pick < count && next == null; pick++) begin
-        steps++;
-        next = apply(state, log[k], pick);
-        if (next != null && k < last && dead_end.exists($sformatf("%0d %s", k + 1, next.key())))
-          next = null;
-      end
-      if (steps > SEARCH_LIMIT) begin
-        error($sformatf("request order undecided after %0d steps at event %0d", steps, last));
-        next = null;
-        k    = -1;
-      end
-      if (next != null) begin
-        if (k < path.size()) begin
-          path[k]   = next;
-          choice[k] = pick - 1;
-        end else begin
-          path.push_back(next);
-          choice.push_back(pick - 1);
-        end
-        k++;
-        pick = 0;
-      end else if (k <= 0) begin
-        break;
-      end else begin
-        dead_end[$sformatf("%0d %s", k, state.key())] = 1'b1;
-        k--;
-        pick = choice[k] + 1;
-      end
-    end
-
-    if (k > last) begin
-      if (options((last == 0) ? base : path[last-1], e) > 1) shared_requests++;
-      sync_ops();
-      return 1'b1;
-    end
-    void'(log.pop_back());
-    path   = kept_path;
-    choice = kept_choice;
-    return 1'b0;
-  endfunction
-
-  // Adds an event that no reading meets, so that checking can go on
-  function void force_event(mxu_tb_req_event e, mxu_tb_req_state next);
-    log.push_back(e);
-    path.push_back(next);
-    choice.push_back(0);
-    sync_ops();
-  endfunction
-
-  function void sync_ops();
-    mxu_tb_req_state state = now();
-    foreach (slot_op[s]) begin
-      if (slot_op[s] == null) continue;
-      slot_op[s].next_row  = state.next_row[s];
-      slot_op[s].open_rows = state.open_rows[s];
-    end
-  endfunction
-
   // LSU REQUEST
+  function string show_request(bit write, addr_t addr);
+    return $sformatf("%s at 0x%0h", write ? "write" : "read", addr);
+  endfunction
+
+  // Every request must be the next row of the oldest LOAD or STORE with rows left.
   function void request(mem_req_t q);
-    mxu_tb_req_event e = new();
-    mxu_tb_req_state state = now();
-    bit address_hit = 1'b0;
-    e.kind = REQ_EV_REQUEST;
-    e.q    = q;
-    e.ops  = slot_op;
+    mxu_tb_op op = null;
+    int row;
+    bit write;
+    addr_t addr;
+
     if (q.write) check_addr[q.addr] = 1'b1;
-    foreach (slot_op[s]) begin
-      if (slot_op[s] == null || (slot_op[s].u.op == OP_STORE) != q.write) continue;
-      for (int row = int'(slot_op[s].u.row); row < ROWS; row++) begin
-        if (row_addr(slot_op[s].u, row) != q.addr) continue;
-        e.data_ok[s][row] = !q.write || write_matches(slot_op[s], row, q.data);
-        if (row == state.next_row[s]) address_hit = 1'b1;
+    foreach (mem_q[n]) begin
+      if (op == null && mem_q[n].next_row < ROWS) op = mem_q[n];
+    end
+    if (op == null) begin
+      error($sformatf(
+            "%s request with tag %0d, but no issued LOAD or STORE has rows left",
+            show_request(q.write, q.addr),
+            q.tag
+            ));
+      return;
+    end
+
+    row   = op.next_row;
+    write = op.u.op == OP_STORE;
+    addr  = row_addr(op.u, row);
+    if (q.write != write || q.addr != addr) begin
+      error($sformatf(
+            "request order: expected row %0d of %s, %s, seen %s",
+            row,
+            op.show(),
+            show_request(write, addr),
+            show_request(q.write, q.addr)
+            ));
+    end else if (q.write && !write_matches(op, row, q.data)) begin
+      error($sformatf(
+            "write of row %0d of %s at 0x%0h: data differs from the model", row, op.show(), q.addr));
+    end
+
+    foreach (mem_q[n]) begin
+      if (mem_q[n] != op && mem_q[n].next_row < ROWS && (mem_q[n].u.op == OP_STORE) == q.write &&
+          row_addr(mem_q[n].u, mem_q[n].next_row) == q.addr) begin
+        shared_requests++;
+        break;
       end
     end
-    if (extend(e)) return;
 
-    if (address_hit && q.write) begin
-      error($sformatf("write request at 0x%0h: data differs from the model", q.addr));
-    end else begin
-      error($sformatf(
-            "%s request at 0x%0h is not the next row of an issued LOAD or STORE",
-            q.write ? "write" : "read",
-            q.addr
-            ));
-    end
+    // A request out of order still takes the expected row, so that one swap gives one
+    // pair of errors and the later rows are checked as usual.
+    tag_op[q.tag]  = op;
+    tag_row[q.tag] = row;
+    op.next_row++;
+    op.open_rows++;
   endfunction
 
   function bit write_matches(mxu_tb_op op, int row, row_data_t data);
@@ -408,94 +190,69 @@ class mxu_tb_scoreboard;
 
   // LSU RESPONSE
   function void response(mem_rsp_t r);
-    mxu_tb_req_event e = new();
-    mxu_tb_req_state state = now();
-    e.kind = REQ_EV_RESPONSE;
-    e.r    = r;
+    mxu_tb_op op = tag_op[r.tag];
+    int row = tag_row[r.tag];
     if (r.fault && freeze_cycle < 0) freeze_cycle = cycle;
-    if (state.tag_slot[r.tag] >= 0) slot_op[state.tag_slot[r.tag]].last_rsp_cycle = cycle;
-    if (!extend(e)) error($sformatf("response with tag %0d that no request holds", r.tag));
+    if (op == null) begin
+      error($sformatf("response with tag %0d that no request holds", r.tag));
+      return;
+    end
+
+    tag_op[r.tag] = null;
+    op.open_rows--;
+    op.last_rsp_cycle = cycle;
+    if (r.fault && (!op.fault || row < int'(op.fault_row))) begin
+      op.fault       = 1'b1;
+      op.fault_row   = row_idx_t'(row);
+      op.fault_cause = r.cause;
+    end
   endfunction
 
   // MEMORY DONE
   function void mem_done(mxu_tb_op op, mem_done_t d);
-    mxu_tb_req_event e = new();
     mem_done_t expected;
     int found = -1;
-    int slot = -1;
     dones++;
     foreach (mem_q[n]) begin
       if (mem_q[n] == op) found = n;
     end
-    foreach (slot_op[s]) begin
-      if (op != null && slot_op[s] == op) slot = s;
-    end
-    if (op == null || found < 0 || slot < 0) begin
+    if (op == null || found < 0) begin
       error($sformatf("done report for id %0d, which has no LOAD or STORE in flight", d.id));
       return;
     end
 
-    e.kind = REQ_EV_DONE;
-    e.slot = slot;
-    e.d    = d;
-    if (extend(e)) begin
-      expected = d;
-    end else begin
-      mxu_tb_req_state state = now();
-      mxu_tb_req_state next = state.copy();
-      expected = done_report(op.u.id, state, slot);
-      if (state.next_row[slot] < ROWS || state.open_rows[slot] > 0) begin
-        error($sformatf(
-              "%s reported done with %0d rows not requested and %0d not answered",
-              op.show(),
-              ROWS - state.next_row[slot],
-              state.open_rows[slot]
-              ));
-      end else begin
-        error($sformatf(
-              "%s done report fault %0d row %0d cause %0d, expected %0d %0d %0d",
-              op.show(),
-              d.fault,
-              d.row,
-              d.cause,
-              expected.fault,
-              expected.row,
-              expected.cause
-              ));
-      end
-      next.start(slot, ROWS);
-      foreach (next.tag_slot[t]) if (next.tag_slot[t] == slot) next.tag_slot[t] = -1;
-      force_event(e, next);
+    expected.id    = op.u.id;
+    expected.fault = op.fault;
+    expected.row   = op.fault ? op.fault_row : '0;
+    expected.cause = op.fault ? op.fault_cause : '0;
+    if (op.next_row < ROWS || op.open_rows > 0) begin
+      error($sformatf(
+            "%s reported done with %0d rows not requested and %0d not answered",
+            op.show(),
+            ROWS - op.next_row,
+            op.open_rows
+            ));
+    end else if (d != expected) begin
+      error($sformatf(
+            "%s done report fault %0d row %0d cause %0d, expected %0d %0d %0d",
+            op.show(),
+            d.fault,
+            d.row,
+            d.cause,
+            expected.fault,
+            expected.row,
+            expected.cause
+            ));
     end
 
-    op.fault       = expected.fault;
-    op.fault_row   = expected.row;
-    op.fault_cause = expected.cause;
-    slot_op[slot]  = null;
+    // free the tags of an early report
+    foreach (tag_op[t]) if (tag_op[t] == op) tag_op[t] = null;
+
     if (expected.fault) fault_dones++;
     cov.mem_done(op, expected);
     model.mem_done(expected);
     mem_q.delete(found);
-
-    // With nothing in flight every reading agrees, so the log starts again.
-    if (mem_q.size() == 0) begin
-      mxu_tb_req_state last = now();
-      bit idle = 1'b1;
-      foreach (last.tag_slot[t]) if (last.tag_slot[t] >= 0) idle = 1'b0;
-      if (idle) begin
-        restart_log();
-        base = last;
-      end
-    end
   endfunction
-
-  function mem_done_t done_report(id_t id, mxu_tb_req_state state, int slot);
-    done_report.id    = id;
-    done_report.fault = state.fault[slot];
-    done_report.row   = state.fault[slot] ? row_idx_t'(state.fault_row[slot]) : '0;
-    done_report.cause = state.fault[slot] ? state.fault_cause[slot] : '0;
-  endfunction
-
   // TRAP
   function void trap(id_t id);
     traps++;
@@ -572,8 +329,7 @@ class mxu_tb_scoreboard;
   function void reset();
     mem_q.delete();
     result_q.delete();
-    foreach (slot_op[n]) slot_op[n] = null;
-    restart_log();
+    foreach (tag_op[t]) tag_op[t] = null;
     freeze_cycle   = -1;
     trap_open      = 1'b0;
     last_mma_issue = -1000;
