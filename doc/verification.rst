@@ -31,13 +31,11 @@ as a second thread that pushes micro-ops and waits on the loop.
   Responses to requests taken before a reset are still sent, as a real LSU would, and the unit
   must drop them.
 - The scoreboard feeds the reference model every issue and done report in the order the unit
-  shows them. It holds every LSU request to the request order of the interface: each LOAD or
-  STORE sends its rows in increasing order from its start row. The interface gives no order
-  between the rows of different ops, so they may interleave in any way. When a request is the next row of two ops at once (two
-  LOADs from one base, for example), the scoreboard gives it to the older op and goes back to try
-  the other owner only when a later request, response or done report contradicts that choice. A
-  test fails if no owner choice explains the port events, or if the search takes more than
-  100,000 steps for one event.
+  shows them. It keeps the issued LOADs and STOREs in issue order, and every LSU request must be
+  the next row of the oldest of them that has rows left (the read or write at base + row x stride,
+  with the model's tile row as write data). Any other request fails the test with the expected and
+  the seen request, each request's tag is given to the op it was checked against, and responses
+  are matched to their op by that tag. A reset drops the ops in flight and their tags.
   From the responses it computes the fault, restart row and cause that the done report must
   carry. Results are due exactly one cycle after the issue of their READC or CSRR and
   are compared on the bytes the model knows. At the end of each test every tile is stored to
@@ -69,8 +67,8 @@ Checks made in every test
      - memory order
    * - CSRR and CSRW issue with no older memory op incomplete and no MMA before its t+21
      - issue and completion
-   * - every LOAD and STORE sends rows start..15 in increasing order at base + r x stride, rows
-       of different ops interleave in any order, and store data equals the model's tile row
+   * - LOADs and STOREs send their rows op by op in issue order, each op rows start..15 in
+       increasing order at base + r x stride, and store data equals the model's tile row
      - micro-ops, LSU contract
    * - each done report follows its last response and carries the lowest faulting row and its cause
      - faults, trap and replay

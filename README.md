@@ -140,10 +140,6 @@ Work that lands with these open items. No test in the suite fails.
   its targets one after another.
 - The synthesis flop mapping overstates sequential area, and the macro pin polarities of the
   fakeregfile wrapper are assumed from the Liberty file, which has no function.
-- When two in-flight ops share a next-row address, the scoreboard gives the request to the older
-  op and searches the other owners only when a later event contradicts that choice. The search
-  stops the test after 100,000 steps. Two stride-0 LOADs from one base whose rows the unit
-  interleaves would reach that limit, and no test of the suite does.
 - The FP vector generator and the reference model share an author. They use different arithmetic
   (fractions against wide integers), but are not fully independent.
 - The Murphi models leave out the C tiles, drains, chains, READC, ZERO, CSR ops and request
