@@ -127,7 +127,8 @@ class mxu_tb_scoreboard;
 
   // LSU REQUEST
   function string show_request(bit write, addr_t addr);
-    return $sformatf("%s at 0x%0h", write ? "write" : "read", addr);
+    if (write) return $sformatf("write at 0x%0h", addr);
+    return $sformatf("read at 0x%0h", addr);
   endfunction
 
   // Every request must be the next row of the oldest LOAD or STORE with rows left.
