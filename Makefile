@@ -11,7 +11,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all ci lint test elab model mutants synth formal clean
+.PHONY: all ci lint test elab model mutants synth formal pnr clean
 
 all: ci
 
@@ -67,6 +67,14 @@ formal:
 SYNTH_JOBS ?= 4
 synth:
 	bash syn/synth/run.sh $(BUILD)/synth/run $(SYNTH_JOBS)
+
+# LAYOUT
+# Unit by unit at a 4x4 array, smallest first, and each leaf ahead of the unit that places it.
+PNR_UNITS ?= mxu_csr:4 mxu_unpk:4 mxu_seq:4 mxu_pe:4 mxu_res_lane:4 mxu_ldst:4 mxu_trf:4 \
+  mxu_arr:4 mxu_res:4
+pnr:
+	bash syn/pnr/run.sh $(BUILD)/pnr $(PNR_UNITS)
+	$(MAKE) gl
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,83 @@
+# UNIT AND SIZE
+# MXU_UNIT names the unit to lay out and MXU_SIZE the array size (ROWS = COLS).
+MXU_UNIT ?= mxu_csr
+MXU_SIZE ?= 4
+MXU_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/../..)
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(MXU_UNIT)
+# The leaves take no size, so their runs are named by the unit alone.
+ifneq ($(filter $(MXU_UNIT),mxu_pe mxu_res_lane),)
+  export DESIGN_NICKNAME = $(MXU_UNIT)
+else
+  export DESIGN_NICKNAME = $(MXU_UNIT)_$(MXU_SIZE)
+endif
+
+# SOURCES
+# The synthesis file list, with the RAM and clock-gate wrappers that map onto ASAP7 cells.
+MXU_SOURCES := $(shell cd $(MXU_ROOT) && \
+  awk '/^-f /{ while ((getline line < $$2) > 0) print line; next } { print }' syn/synth/mxu_syn.f | \
+  grep -vx -e rtl/mxu_ram_1r1w.sv -e rtl/mxu_clkgate.sv)
+export VERILOG_FILES    = $(addprefix $(MXU_ROOT)/,$(MXU_SOURCES))
+export SDC_FILE         = $(MXU_ROOT)/syn/mxu.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# UNIT PARAMETERS
+# Each unit takes only the size parameters it declares.
+MXU_PARAMS_mxu_pe       = LANES 4
+MXU_PARAMS_mxu_res_lane =
+MXU_PARAMS_mxu_seq      = ROWS $(MXU_SIZE)
+MXU_PARAMS_mxu_ldst     = ROWS $(MXU_SIZE) LANES 4
+MXU_PARAMS_mxu_trf      = ROWS $(MXU_SIZE) LANES 4
+MXU_PARAMS_mxu_unpk     = ROWS $(MXU_SIZE) COLS $(MXU_SIZE) LANES 4
+MXU_PARAMS_mxu_csr      = ROWS $(MXU_SIZE) COLS $(MXU_SIZE) LANES 4
+MXU_PARAMS_mxu_arr      = ROWS $(MXU_SIZE) COLS $(MXU_SIZE) LANES 4
+MXU_PARAMS_mxu_res      = ROWS $(MXU_SIZE) COLS $(MXU_SIZE)
+export VERILOG_TOP_PARAMS = $(MXU_PARAMS_$(MXU_UNIT))
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+# A leaf abstract has a model per corner, so the fast corner swaps in its BC model.
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(subst _WC.lib,_BC.lib,$(ADDITIONAL_LIBS))
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+
+# Layout shares the machine with simulation builds, so it takes at most MXU_CORES cores.
+MXU_CORES ?= 4
+export NUM_CORES := $(shell n=$$(nproc); [ $$n -gt $(MXU_CORES) ] && n=$(MXU_CORES); echo $$n)
+
+# PRE-PLACEMENT TIMING
+# The reset net is one unbuffered driver until placement, so floorplan repair times data pins only.
+export PRE_FLOORPLAN_TCL  = $(MXU_ROOT)/syn/pnr/reset_false.tcl
+export POST_FLOORPLAN_TCL = $(MXU_ROOT)/syn/pnr/reset_timed.tcl
+
+# MACROS
+# The input tiles sit in register-file macros, and the repeated leaves come in as the
+# abstracts of their own runs under MXU_MACRO_HOME.
+MXU_MACRO_HOME ?= $(MXU_ROOT)/build/pnr
+MXU_LEAVES_mxu_arr = mxu_pe
+MXU_LEAVES_mxu_res = mxu_res_lane
+MXU_LEAVES := $(MXU_LEAVES_$(MXU_UNIT))
+
+ifeq ($(MXU_UNIT),mxu_trf)
+  MXU_RAMS := fakeregfile_32x46 fakeregfile_128x64
+  export ADDITIONAL_LEFS += $(foreach ram,$(MXU_RAMS),$(PLATFORM_DIR)/lef/$(ram).lef)
+  export ADDITIONAL_LIBS += $(foreach ram,$(MXU_RAMS),$(PLATFORM_DIR)/lib/NLDM/$(ram).lib)
+endif
+ifneq ($(MXU_LEAVES),)
+  MXU_LEAF_RESULTS = $(MXU_MACRO_HOME)/$(1)/results/asap7/$(1)/base
+  export ADDITIONAL_LEFS += $(foreach leaf,$(MXU_LEAVES),$(call MXU_LEAF_RESULTS,$(leaf))/$(leaf).lef)
+  export ADDITIONAL_LIBS += $(foreach leaf,$(MXU_LEAVES),$(call MXU_LEAF_RESULTS,$(leaf))/$(leaf)_WC.lib)
+  export ADDITIONAL_GDS  += $(foreach leaf,$(MXU_LEAVES),$(call MXU_LEAF_RESULTS,$(leaf))/6_final.gds)
+endif
+ifneq ($(MXU_RAMS)$(MXU_LEAVES),)
+  export MACRO_PLACE_HALO = 2 2
+  export GDS_ALLOW_EMPTY  = fake.*
+endif

@@ -1,0 +1,59 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+# Read the extracted parasitics when the platform has RCX rules, else estimate from the routes.
+if { [file exists $::env(RESULTS_DIR)/6_final.spef] } {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+} else {
+  estimate_parasitics -global_routing
+}
+set_propagated_clock [all_clocks]
+
+set block [ord::get_db_block]
+set out [open $::env(REPORTS_DIR)/7_signoff.txt w]
+
+# CELLS AND AREA
+# Fillers and tap cells are left out of both figures.
+set cells 0
+set macros 0
+set area 0.0
+set dbu [$block getDbUnitsPerMicron]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set type [$master getType]
+  if { [string match CORE_SPACER $type] || [string match CORE_WELLTAP $type] || [string match ENDCAP* $type] } {
+    continue
+  }
+  if { [$master isBlock] } {
+    incr macros
+  } else {
+    incr cells
+  }
+  set area [expr { $area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu) }]
+}
+puts $out "cells $cells"
+puts $out "macros $macros"
+puts $out [format "area %.1f" $area]
+
+# SLACK PER CORNER
+# The timer returns seconds, and the figures are printed in picoseconds.
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  puts $out [format "setup_%s %.1f" $corner [expr { 1e12 * [sta::worst_slack_scene $scene max] }]]
+  puts $out [format "hold_%s %.1f" $corner [expr { 1e12 * [sta::worst_slack_scene $scene min] }]]
+}
+
+# UNROUTED NETS
+# A signal net with two or more pins and no routed wire counts as unrouted.
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
+  if { $pins >= 2 && [$net getWire] eq "NULL" } {
+    incr unrouted
+  }
+}
+puts $out "unrouted $unrouted"
+close $out
