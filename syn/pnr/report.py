@@ -4,7 +4,8 @@ import re
 import sys
 from pathlib import Path
 
-FIELDS = ["cells", "macros", "area", "setup_WC", "hold_WC", "setup_BC", "hold_BC", "unrouted"]
+FIELDS = ["cells", "macros", "area", "setup_WC", "hold_WC", "setup_BC", "hold_BC", "unrouted",
+          "undelayed_ports"]
 LINE = re.compile(r"^(\w+) (-?\d+(?:\.\d+)?)$")
 
 
@@ -31,7 +32,7 @@ def read_unit(work, name):
 
 def failures(figures):
     found = [key for key in ("setup_WC", "hold_WC", "setup_BC", "hold_BC") if figures[key] < 0]
-    found += [key for key in ("drc", "unrouted") if figures[key] != 0]
+    found += [key for key in ("drc", "unrouted", "undelayed_ports") if figures[key] != 0]
     return found
 
 
@@ -41,7 +42,7 @@ if not names:
     sys.exit("usage: report.py WORK_DIR UNIT_RUN...")
 
 header = ["unit", "cells", "macros", "area um2", "WC setup", "WC hold", "BC setup", "BC hold",
-          "DRC", "unrouted", "result"]
+          "DRC", "unrouted", "no delay", "result"]
 print("| " + " | ".join(header) + " |")
 print("|" + "---|" * len(header))
 passed = True
@@ -56,7 +57,8 @@ for name in names:
     passed = passed and not missed
     row = [name, f"{figures['cells']:,.0f}", f"{figures['macros']:.0f}", f"{figures['area']:,.1f}"]
     row += [f"{figures[key]:+.1f}" for key in ("setup_WC", "hold_WC", "setup_BC", "hold_BC")]
-    row += [f"{figures['drc']:.0f}", f"{figures['unrouted']:.0f}"]
+    row += [f"{figures['drc']:.0f}", f"{figures['unrouted']:.0f}",
+            f"{figures['undelayed_ports']:.0f}"]
     row += ["FAIL: " + ", ".join(missed) if missed else "pass"]
     print("| " + " | ".join(row) + " |")
 

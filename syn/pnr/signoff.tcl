@@ -56,4 +56,18 @@ foreach net [$block getNets] {
   }
 }
 puts $out "unrouted $unrouted"
+
+# PORT DELAYS
+# Every data port must take an input or output delay from the block SDC.
+set ports_file $::env(REPORTS_DIR)/7_port_delays.txt
+check_setup -verbose -no_input_delay -no_output_delay > $ports_file
+set undelayed 0
+set ports [open $ports_file]
+foreach line [split [read $ports] "\n"] {
+  if { [string match "  *" $line] } {
+    incr undelayed
+  }
+}
+close $ports
+puts $out "undelayed_ports $undelayed"
 close $out
