@@ -65,6 +65,8 @@ MXU_MACRO_HOME ?= $(MXU_ROOT)/build/pnr
 MXU_LEAVES_mxu_arr = mxu_pe
 MXU_LEAVES_mxu_res = mxu_res_lane
 MXU_LEAVES := $(MXU_LEAVES_$(MXU_UNIT))
+MXU_LEAF_FILES_mxu_pe       = rtl/mxu_fpal.sv rtl/mxu_pe.sv
+MXU_LEAF_FILES_mxu_res_lane = rtl/mxu_res_lane.sv
 
 ifeq ($(MXU_UNIT),mxu_trf)
   MXU_RAMS := fakeregfile_32x46 fakeregfile_128x64
@@ -72,6 +74,10 @@ ifeq ($(MXU_UNIT),mxu_trf)
   export ADDITIONAL_LIBS += $(foreach ram,$(MXU_RAMS),$(PLATFORM_DIR)/lib/NLDM/$(ram).lib)
 endif
 ifneq ($(MXU_LEAVES),)
+  # The leaf sources are left out, so the elaborator binds each leaf instance to the cell
+  # of the leaf timing model. It warns that LANES is not a parameter of that cell, which is
+  # harmless because the leaf was laid out at the same LANES.
+  MXU_SOURCES := $(filter-out $(foreach leaf,$(MXU_LEAVES),$(MXU_LEAF_FILES_$(leaf))),$(MXU_SOURCES))
   MXU_LEAF_RESULTS = $(MXU_MACRO_HOME)/$(1)/results/asap7/$(1)/base
   export ADDITIONAL_LEFS += $(foreach leaf,$(MXU_LEAVES),$(call MXU_LEAF_RESULTS,$(leaf))/$(leaf).lef)
   export ADDITIONAL_LIBS += $(foreach leaf,$(MXU_LEAVES),$(call MXU_LEAF_RESULTS,$(leaf))/$(leaf)_WC.lib)
