@@ -70,8 +70,8 @@ synth:
 
 # LAYOUT
 # Unit by unit at a 4x4 array, smallest first, and each leaf ahead of the unit that places it.
-PNR_UNITS ?= mxu_csr:4 mxu_unpk:4 mxu_seq:4 mxu_pe:4 mxu_res_lane:4 mxu_ldst:4 mxu_trf:4 \
-  mxu_arr:4 mxu_res:4
+PNR_UNITS ?= mxu_csr:4 mxu_pe:4 mxu_arr:4 mxu_res_lane:4 mxu_unpk:4 mxu_seq:4 mxu_trf:4 \
+  mxu_res:4 mxu_ldst:4
 pnr:
 	bash syn/pnr/run.sh $(BUILD)/pnr $(PNR_UNITS)
 	$(MAKE) gl
