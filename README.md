@@ -58,6 +58,7 @@ The test command is `make ci`, which CI runs through .ci/run.
 | make mutants | the one-line RTL faults of dv/mutants/mutants.tsv against their tests, outside CI |
 | make synth | full-size synthesis for ASAP7 and OpenSTA at the slow corner, outside CI |
 | make formal | SymbiYosys proofs at a 2x2 array, outside CI |
+| make pnr | routed layout unit by unit at a 4x4 array in the OpenROAD flow for ASAP7, then make gl, outside CI |
 
 The tools are Verilator 5.052, slang, Yosys with read_slang, OpenSTA and the OpenROAD flow's ASAP7
 platform. The vector generators need numpy and ml-dtypes, which .ci/run installs.
@@ -98,12 +99,61 @@ mutated lane equal to the original. eqy with its default partitions cuts the log
 shift and cannot prove that partition alone, so m28 counts as one of the two waivers that the
 mutant rules allow, with this reason.
 
+## Layout
+
+`make pnr` takes the block to routed layout in the stock OpenROAD flow for ASAP7 ($FLOW_HOME).
+The 4x4 array is past 40,000 cells, so we lay it out unit by unit from one configuration,
+syn/pnr/config.mk, which takes the unit in MXU_UNIT and the array size in MXU_SIZE. Each unit is
+timed with the block SDC (syn/mxu.sdc, as in make synth) at a 2.5 ns clock. A unit port has no
+block-level constraint, so it takes the default unit-port delays of the SDC (20% of the cycle at
+most, 25 ps in and 0 ps out at least).
+
+- mxu_pe (with its mxu_fpal) and mxu_res_lane are laid out alone. Their abstracts (a LEF and a
+  timing model per corner) are placed as macros in mxu_arr (16 instances) and mxu_res (8 lanes).
+- mxu_trf places its 32 banks as fakeregfile_32x46 macros through the RAM wrapper of make synth.
+- mxu_seq, mxu_ldst, mxu_unpk and mxu_csr are laid out flat.
+- The reset port is a false path during the floorplan repair, because its net has no buffers
+  before placement. The exception is removed before the floorplan SDC is written, so every later
+  stage times the reset.
+- Layout takes at most 4 cores (MXU_CORES), and every unit runs on its own copy of rtl/ and syn/.
+
+A unit passes when every net is routed, the router reports no DRC violation, the worst setup and
+hold slack are 0 ps or more at the slow (WC) and fast (BC) corners, and every data port has an
+input or output delay. syn/pnr/report.py prints the figures below from the flow's reports and
+fails on a missing report, an unparsed line or any missed criterion. The cell count and area
+leave out fillers and tap cells, and slacks are in ps. The figures were measured by the run and
+report scripts of `make pnr` on the units that completed. A complete `make pnr` has not been run.
+
+| unit | cells | macros | area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | no delay | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| mxu_csr_4 | 319 | 0 | 41.1 | +1555.4 | +11.1 | +1667.7 | +19.8 | 0 | 0 | 0 | pass |
+| mxu_pe | 7,127 | 0 | 867.7 | +840.9 | +2.4 | +1481.5 | +2.4 | 0 | 0 | 0 | pass |
+| mxu_res_lane | 7,345 | 0 | 881.7 | +120.8 | +20.5 | +1000.3 | +14.5 | 0 | 0 | 0 | pass |
+| mxu_unpk_4 | 9,819 | 0 | 1,237.0 | +978.9 | +38.7 | +1502.3 | +17.1 | 0 | 0 | 0 | pass |
+| mxu_seq_4 | 11,005 | 0 | 1,538.8 | +295.7 | +50.7 | +407.2 | +20.5 | 0 | 0 | 0 | pass |
+
+The remaining units were not laid out:
+
+- mxu_trf (10,374 cells with its 32 macros) stops in clock tree synthesis. The read address and
+  write data of the banks come from the unit inputs through logic only, so with the 25 ps minimum
+  input delay the macro inputs miss hold by up to 268 ps once the clock tree delays the macro
+  clock pins. Hold repair reached the flow's buffer limit at -160.9 ps. The inputs come from
+  mxu_seq (i_arr_ctl) and mxu_ldst (i_wr), which sit on the same clock tree at block level, so
+  the unit-port minimum delay does not model this path. It needs a decision on the constraint or
+  a register in front of the banks.
+- mxu_arr (16 mxu_pe macros, no other cells) and mxu_res (26,386 cells with 8 mxu_res_lane macros)
+  stop in power grid generation with PDN-0006, because the leaf abstracts cover their M6 power
+  pins with M7 routing obstructions. This happens with the platform's default grid and its BLOCKS
+  grid alike. We expect that laying out the leaves with signal routing up to M6 clears it, but
+  this has not been run.
+- mxu_ldst (29,768 cells) was still in placement when these figures were taken.
+
 ## Known issues
 
 Work that lands with these open items. No test in the suite fails.
 
-- `make pnr` (layout of the 4x4 array unit by unit) and the gate-level check from unknown state in
-  Icarus are not built yet, so the design is not release-ready.
+- `make pnr` lays out five of the nine units at 4x4 (see Layout), and the gate-level check from
+  unknown state in Icarus is not built yet, so the design is not release-ready.
 - The coverage target is not built. The top-level testbench has cover points, but no coverage run
   has been made.
 - `make formal` and `make mutants` run outside CI, because CI must stay within ten minutes and
