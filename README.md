@@ -134,19 +134,21 @@ report scripts of `make pnr` on the units that completed. A complete `make pnr` 
 
 The remaining units were not laid out:
 
-- mxu_trf (10,374 cells with its 32 macros) stops in clock tree synthesis. The read address and
-  write data of the banks come from the unit inputs through logic only, so with the 25 ps minimum
-  input delay the macro inputs miss hold by up to 268 ps once the clock tree delays the macro
-  clock pins. Hold repair reached the flow's buffer limit at -160.9 ps. The inputs come from
-  mxu_seq (i_arr_ctl) and mxu_ldst (i_wr), which sit on the same clock tree at block level, so
-  the unit-port minimum delay does not model this path. It needs a decision on the constraint or
-  a register in front of the banks.
+- mxu_trf (10,374 cells with its 32 macros) and mxu_ldst (29,768 cells) stop in clock tree
+  synthesis, because hold repair reaches the flow's buffer limit. The failing paths start at unit
+  inputs and pass through a few gates only. They are timed from the 25 ps minimum input delay at
+  an ideal launch clock, while the capturing macro or flop sees the full delay of the unit's own
+  clock tree. In mxu_trf the bank read address (i_arr_ctl from mxu_seq) and write data (i_wr from
+  mxu_ldst) miss by up to 268 ps, and -160.9 ps was left after repair. In mxu_ldst the store
+  buffer flops (u_sbuf.data_r, from i_store_col, the A slice of mxu_trf) miss at 3,688
+  endpoints by up to 220.6 ps, and -174.0 ps was left. At block level the launching flops sit on
+  the same clock tree, so the unit-port minimum delay does not model these paths. They need a
+  decision on the unit-port constraint or a register at the unit input.
 - mxu_arr (16 mxu_pe macros, no other cells) and mxu_res (26,386 cells with 8 mxu_res_lane macros)
   stop in power grid generation with PDN-0006, because the leaf abstracts cover their M6 power
   pins with M7 routing obstructions. This happens with the platform's default grid and its BLOCKS
   grid alike. We expect that laying out the leaves with signal routing up to M6 clears it, but
   this has not been run.
-- mxu_ldst (29,768 cells) was still in placement when these figures were taken.
 
 ## Known issues
 
