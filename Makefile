@@ -11,7 +11,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all ci lint test coverage elab model mutants synth formal gl clean
+.PHONY: all ci lint test coverage elab model mutants synth formal gl pnr clean
 
 all: ci
 
@@ -80,6 +80,14 @@ GL_SIZE  ?= 4
 GL_STEPS ?= synth sim
 gl:
 	bash syn/gl/run.sh $(BUILD)/gl/size_$(GL_SIZE) $(GL_SIZE) "$(GL_STEPS)"
+
+# LAYOUT
+# Unit by unit at a 4x4 array, smallest first, and each leaf ahead of the unit that places it.
+PNR_UNITS ?= mxu_csr:4 mxu_pe:4 mxu_arr:4 mxu_res_lane:4 mxu_unpk:4 mxu_seq:4 mxu_trf:4 \
+  mxu_res:4 mxu_ldst:4
+pnr:
+	bash syn/pnr/run.sh $(BUILD)/pnr $(PNR_UNITS)
+	$(MAKE) gl
 
 clean:
 	rm -rf $(BUILD)
