@@ -90,7 +90,8 @@ First review
      - high
      - The tile file uses 1R1W RAM wrappers mapped to fakeregfile macros. Layout runs unit by unit at
        4x4 (2x2 where needed), and synthesis keeps the PE and the FP lane hierarchical.
-     - ``make synth`` (cell count and slack in the README). ``make pnr`` has not been built
+     - ``make synth`` (cell count and slack in the README), and ``make pnr`` unit by unit at 4x4
+       with the result of each unit in the Layout section of the README
    * - DR-12
      - Proofs at K = 2 with one step an op run a schedule that the 16-step design never runs.
      - medium
