@@ -46,86 +46,93 @@ move through a 64-byte tagged, out-of-order port to the core's load-store unit.
 
 ## Running
 
-The test command is `make ci`, which CI runs through .ci/run.
+The test command is `make ci`, which CI runs through .ci/run. Its closing line counts every test
+run, coverage check, proof task and mutant.
 
 | target | what it does |
 |---|---|
-| make ci | lint, coverage (the test runs), elab, formal and mutants |
+| make ci | lint, coverage (which runs the tests), elab, formal and mutants |
 | make lint | Verilator -Wall and slang on the full-size and 4x4 builds |
-| make test | every unit testbench and every top-level test in dv/tests/tests.list |
-| make coverage | the runs of make test with line and user coverage, failing below 90% of the lines or branches of rtl/ |
+| make test | every unit testbench and every top-level run of dv/tests/tests.list |
+| make coverage | the runs of make test built with line and user coverage, failing on a failed test, on less than 90% of the lines or branches of rtl/, or on a cover point of the test plan that is neither hit nor waived |
 | make elab | Yosys reads the design at 4x4 and checks for latches, loops, undriven and multiply driven nets |
+| make formal | SymbiYosys proofs at a 2x2 array, and the same properties as concurrent assertions in Verilator |
+| make mutants | the 30 one-line RTL faults of dv/mutants/mutants.tsv against their unit tests, and the proof of the waived row |
 | make model | the two Murphi models (needs the Debian package rumur), outside CI |
-| make mutants | the 30 one-line RTL faults of dv/mutants/mutants.tsv against their unit tests, and the proofs of the waived rows |
 | make synth | full-size synthesis for ASAP7 and OpenSTA at the slow corner, outside CI |
-| make formal | SymbiYosys proofs at a 2x2 array and the same properties in Verilator |
-| make gl | the 4x4 netlist from unknown state in Icarus with one INT8 tile multiply, outside CI |
 | make pnr | routed layout unit by unit at a 4x4 array in the OpenROAD flow for ASAP7, then make gl, outside CI |
+| make gl | the 4x4 netlist from unknown state in Icarus with one INT8 tile multiply, outside CI |
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, OpenSTA and the OpenROAD flow's ASAP7
-platform. The vector generators need numpy and ml-dtypes, and randomize() in the top-level
-testbench needs the z3 solver. .ci/run installs all three.
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices and abc,
+OpenSTA, Icarus Verilog and the OpenROAD flow's ASAP7 platform. The vector generators need numpy
+and ml-dtypes, and randomize() in the top-level testbench needs the z3 solver. .ci/run installs
+these three.
 
 ## Measured results
 
-Figures from `make test` (full-size design, Verilator 5.052), `make synth` and `make gl`. Targets are the
-specification's.
+Targets are the specification's. The test figures come from the runs of the last `.ci/run`
+(`make ci`, in which `make coverage` runs the tests).
 
 | figure | target | measured | measured by |
 |---|---|---|---|
-| MMA issue to last C row readable by a STORE or READC | at most 22 cycles | 22 cycles in INT8, INT4, E4M3 and E5M2 | `make test`, latency_22 |
-| array busy, 512-op random MMA mix on preloaded tiles | at least 97% | 100.0% | `make test`, busy_97 |
-| back-to-back MMAs on one C, every format pair | every 16 cycles | 16 cycles | `make test`, b2b_same_c |
-| tile load bandwidth, LSU latency uniform 4 to 30 cycles | at least 60 B/cycle | 61.9 B/cycle | `make test`, load_bw |
-| double-buffered load and compute loop | none (figure only) | 49.7% array busy, 31.8 B/cycle | `make test`, dbuf_stream |
+| MMA issue to last C row readable by a STORE or READC | at most 22 cycles | 22 cycles in INT8, INT4, E4M3 and E5M2 | `make coverage`, latency_22 |
+| array busy, 512-op random MMA mix on preloaded tiles | at least 97% | 100.0% | `make coverage`, busy_97 |
+| back-to-back MMAs on one C, every format pair | every 16 cycles | 16 cycles | `make coverage`, b2b_same_c |
+| tile load bandwidth, LSU latency uniform 4 to 30 cycles | at least 60 B/cycle | 62.4 B/cycle | `make coverage`, load_bw |
+| double-buffered load and compute loop | none (figure only) | 50.4% array busy, 32.2 B/cycle | `make coverage`, dbuf_stream |
+| tests | all pass | 58 of 58 (9 unit testbenches, 49 top-level runs) | `make coverage` |
+| lines of rtl/ with a coverage point | at least 90% | 100.0% (901 of 901), 98.3% without exclusions | `make coverage` |
+| branches of rtl/ | at least 90% | 100.0% (302 of 302), 99.3% without exclusions | `make coverage` |
+| cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` |
+| proof tasks | all proved | 17 of 17 | `make formal` |
+| mutants | every row killed, at most two waived | 29 killed, 1 waived (m28, proved equivalent) | `make mutants` |
+| .ci/run wall time | about 30 minutes | 12 min 9 s | `.ci/run` |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +850.5 ps (TNS 0), hold +44.0 ps | `make synth` |
-| lines of rtl/ covered by the regression | at least 90% | 100.0% (901 of 901), 98.3% without exclusions | `make coverage` |
-| branches of rtl/ covered by the regression | at least 90% | 100.0% (302 of 302), 99.3% without exclusions | `make coverage` |
 | cells, full size | none (plan: about 2 million) | about 3.07 million (PE 6,272, FP lane 7,242) | `make synth` |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` |
 | cells, 4x4 netlist | none | 227,387 (17,577 flops, 32 RAM black boxes) | `make gl` |
+
+The .ci/run figure was taken on the 8-core machine while two layout runs used about four of its
+cores, so an idle machine should be faster. It has not been timed idle.
 
 `make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed
 in their own runs and stand in the block run as timing models. The dbuf_stream figure is bounded by
 the port, because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1 KiB in 16 cycles.
 
-`make test` runs 9 unit testbenches and 44 top-level runs at fixed seeds from random initial
-state (the six constrained-random tests run on one to three seeds each). `.ci/run` (lint, test and elab) took 6 min 42 s on an idle 8-core machine when the suite had
-37 tests. The last run, with all 41 and other jobs on the machine, took 11 min 49 s.
+`make coverage` runs 9 unit testbenches and 49 top-level runs at fixed seeds from random initial
+state. Twelve of the top-level runs are constrained-random tests (crand_*), which draw micro-ops,
+tile images and the behaviour of the core and LSU models from classes with constraints. Verilator
+places coverage points only in procedural code, so continuous assignments (the array wiring and
+most of the input tile file) are not measured. The three exclusions and their reasons are in
+dv/tests/coverage_exclusions.txt, and the two waived cover bins in dv/tests/cover_waivers.txt.
+
+`make formal` proves at a 2x2 array with 2 K pairs a step and 16 steps. The carry-save pair of every
+cell equals the product sum modulo 2^32 in INT8 and INT4, and the placed product sum modulo 2^WIN_W
+in E4M3 and E5M2 (k-induction). The queue issues in order with nothing lost or doubled
+(k-induction). No read sees a tile with a write in flight, and every issued op runs in its fixed
+slot (PDR, unbounded). k-induction at length 24 closes for the slot properties but not for the
+ordering ones, so PDR proves both. Every proved property also runs as a concurrent assertion in a
+Verilator simulation of the same harness, in the same target. The proof list is in the Formal
+proofs section of the verification plan.
+
+`make mutants` applies each row of dv/mutants/mutants.tsv to its own copy of the tree and builds
+and runs the row's unit testbench from that copy. The array and result-stage testbenches are built
+at a 4x4 array and the C++ at -O0, one build per core. Every catching test must first pass on an
+unmutated copy built the same way. A build error or a run past its wall-clock limit is no kill.
+The m28 row changes `<` to `<=` in the C shift clamp of mxu_res_lane, where both branches give a
+shift of 0 at the boundary. It is waived in dv/mutants/waivers.tsv, and its Yosys proof
+(dv/mutants/m28_equiv.ys, equiv_make, equiv_simple and equiv_induct) runs in every `make mutants`
+and fails the target if a cell stays unproven. The drawing rule of dv/mutants/draw.sh puts 15 rows
+in control logic and 15 in the datapath by file and keyword. Read line by line, m10 (the row
+address adder), m12 (an ID field shift) and m14 (a rotator mux, which the rule counts as control
+because the word stage contains tag) are datapath, and m20 (a side-register enable) is control.
 
 `make gl` synthesizes the 4x4 top flat for ASAP7 with the RAM wrapper kept as a black box, and
 runs the netlist in Icarus Verilog with the platform's cell models and the behavioural RAM, from
 unknown state. Synthesis took 919 s with other jobs on the machine, and the Icarus compile and run
-took 14 s and 15 s.
+took 14 s and 15 s. `make gl GL_STEPS=rtl` runs the same testbench on the RTL in Verilator.
 
-`make coverage` runs the same 41 tests with Verilator line and user coverage and prints the same
-per-test lines and closing line, followed by the lines and branches of each file of rtl/. It fails
-when a test fails, when a run leaves no coverage data, or when the lines or branches of rtl/ fall
-below 90%. Each exclusion is listed with its reason in dv/tests/coverage_exclusions.txt, and the
-verification plan (section Line and branch coverage) says how lines and branches are counted. One
-run of each with JOBS=4, on a machine loaded by other jobs (load average 20 to 37), took 18 min 19 s
-for `make coverage` and 17 min 14 s for `make test`. The tests themselves ran 466 s with coverage
-and 235 s without, added over all runs.
-
-`make formal` proves the block's invariants at a 2x2 array with 2 K pairs a step and 16 steps,
-and it runs in CI. The carry-save pair of every cell equals the product sum modulo 2^32 in INT8
-and INT4, and the placed product sum modulo 2^WIN_W in E4M3 and E5M2 (k-induction). The queue
-issues in order with nothing lost or doubled (k-induction). No read sees a tile with a write in
-flight, and every issued op runs in its fixed slot (PDR, unbounded). k-induction closes for the
-slot properties at length 24 but not for the ordering ones, so PDR replaced the earlier 64-cycle
-bounded proof for both. The lane and placement lemmas under the carry-save proofs are checked by
-an exhaustive simulation of the harness in the same target, and every proved property also runs
-there as a concurrent assertion. The last `time make formal` took 3 min 51 s on the shared 8-core
-machine with other jobs running (load average 8 to 23), and 14 min 53 s in an earlier run at a load
-average of 25 to 38. The proof list is in the Formal proofs section of the verification plan.
-`make model` checks the two Murphi models of the memory-port protocol. `make mutants` applies each
-of the 30 rows of dv/mutants/mutants.tsv to a copy of the tree and runs its catching unit test.
-The last run killed 29 of the 30 rows (15 in control logic, 15 in the datapath). The survivor, m28 in
-mxu_res_lane, is equivalent: at the boundary value the changed comparison picks the other branch,
-which also gives a shift of 0. The Yosys passes equiv_make, equiv_simple and equiv_induct prove the
-mutated lane equal to the original. eqy with its default partitions cuts the logic at the raw
-shift and cannot prove that partition alone, so m28 counts as one of the two waivers that the
-mutant rules allow, with this reason.
+`make model` checks the two Murphi models of the memory-port protocol.
 
 ## Layout
 
@@ -182,26 +189,24 @@ The remaining units were not laid out:
 
 Work that lands with these open items. No test in the suite fails.
 
-- `make pnr` (layout of the 4x4 array unit by unit) is not built yet, so the design is not
-  release-ready. The gate-level check (`make gl`) is built and is meant to run with it.
-- `make coverage` checks lines and branches only. The cover points of the top-level testbench are
-  recorded in its data but not checked yet. Verilator counts procedural code only, so continuous
-  assignments (the array wiring and most of the input tile file) are not measured.
-- `make mutants` runs outside CI, because every mutant rebuilds its unit testbench (20 seconds to
-  6 minutes each).
-- The lane and placement lemmas under the carry-save proofs are checked by exhaustive simulation
-  of the harness rather than by a solver.
+- `make pnr` has not passed for every unit (see Layout), so the block is not released.
 - The FP32 overflow flag is never set, because no sum of 64 FP8 products can overflow a finite
   FP32 C (see the Arithmetic section of the interface document).
 - `i_mem_req_ready` drives the request register enable and the context updates directly. It is
   the worst path of the block (+850.5 ps before placement) and would want a skid buffer if the LSU's
   ready arrives late.
-- CI runs past its ten-minute aim. The full-size top-level build alone takes 4 to 6 minutes of
-  it, and `make formal` adds about 4 minutes (3 min 51 s in its last run), because `make ci` runs
-  its targets one after another.
+- The lane and placement lemmas under the carry-save proofs are checked by exhaustive simulation
+  of the harness rather than by a solver.
+- The formal harness twins run in their own Verilator simulations. Of the proved properties, the
+  sequencer's visibility and memory-order rules and the carry-save pair also stand as assertions in
+  the RTL (mxu_seq, mxu_pe) and so run in every test, while the queue and slot properties run only
+  in the harness simulations.
 - The synthesis flop mapping overstates sequential area, and the macro pin polarities of the
   fakeregfile wrapper are assumed from the Liberty file, which has no function.
-- The FP vector generator and the reference model share an author. They use different arithmetic
-  (fractions against wide integers), but are not fully independent.
+- The FP vectors and the reference model share no code. The generator decodes FP8 with ml-dtypes,
+  sums the products in Python fractions and rounds with its own code, while the model decodes the
+  bit fields itself and sums in wide integers. Both follow the Arithmetic section of the interface
+  document, so a misreading of that section (special values, flags, the canonical NaN) would be in
+  both and would not show when they are compared.
 - The Murphi models leave out the C tiles, drains, chains, READC, ZERO, CSR ops and request
   backpressure.
