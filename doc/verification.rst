@@ -424,13 +424,11 @@ data files by ``dv/scripts/cover_points.py``.
 Results
 -------
 
-The last run covered every top-level test of the test list (37 tests) at its listed seed, on the
-full-size design built with ``--coverage-user``, three tests at a time. Every test passed, and the
-known-issues list is empty. ``dv/scripts/cover_points.py`` read the 37 data files and found 194
-bins, of which 192 were hit and 2 are waived (E4M3 has no infinity). The run was made with the
-commands under Running rather than through a make target, and the figures below come from it.
-The unit testbenches were not part of it, because they carry no cover points, and the script
-does not read line or branch coverage of the RTL.
+The last ``.ci/run`` (``make ci``) ran the 9 unit testbenches and the 49 top-level runs of the test
+list at their listed seeds, built with line and user coverage, eight at a time. Every run passed,
+and the known-issues list is empty. ``dv/scripts/cover_points.py`` read the 49 top-level data files
+and found 194 bins, of which 192 were hit and 2 are waived (E4M3 has no infinity). The figures
+below come from that run.
 
 .. list-table::
    :header-rows: 1
@@ -446,10 +444,10 @@ does not read line or branch coverage of the RTL.
      - 100.0% (busy_97)
    * - load bandwidth, latency uniform 4 to 30
      - at least 60 B/cycle
-     - 61.9 B/cycle (load_bw)
+     - 62.4 B/cycle (load_bw)
    * - double-buffered loop, array busy and port bandwidth
      - none
-     - 49.7% and 31.8 B/cycle (dbuf_stream)
+     - 50.4% and 32.2 B/cycle (dbuf_stream)
 
 Note that busy counts 16 cycles for each MMA over the span from the first MMA issue to 16 cycles
 after the last. In dbuf_stream the LOAD of the next A tile may only start at t+15 of the MMA that
