@@ -85,6 +85,41 @@ module mxu_seq_queue
 
   a_head_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_head_valid |-> !$isunknown(o_head.op));
+
+  a_pointers_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_ptr_r == read_ptr_r + PTR_W'(count_r));
+
+  // Watched entry
+  // The first op pushed while no entry is watched is followed to its pop.
+  logic             watch_valid_r;
+  logic [PTR_W-1:0] watch_slot_r;
+  uop_t             watch_uop_r;
+  logic [PTR_W-1:0] watch_position;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      watch_valid_r <= 1'b0;
+      watch_slot_r  <= '0;
+      watch_uop_r   <= '0;
+    end else if (!watch_valid_r) begin
+      watch_valid_r <= i_push;
+      watch_slot_r  <= write_ptr_r;
+      watch_uop_r   <= i_push_uop;
+    end else if (i_flush || (i_pop && (read_ptr_r == watch_slot_r))) begin
+      watch_valid_r <= 1'b0;
+    end
+  end
+
+  assign watch_position = watch_slot_r - read_ptr_r;
+
+  a_watched_entry_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      watch_valid_r |-> COUNT_W'(watch_position) < count_r);
+
+  a_watched_entry_popped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      watch_valid_r && (read_ptr_r == watch_slot_r) |-> o_head == watch_uop_r);
 `endif
 
 endmodule
