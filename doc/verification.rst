@@ -529,6 +529,12 @@ watched from acceptance to issue. The array harness builds ``mxu_unpk`` and ``mx
 array with 2 K pairs a step (LANES = 2) and keeps a shadow sum of every cell from the raw operand
 bytes. Every trace starts in reset, and all other inputs are free.
 
+Every proved sequencer property also stands as a concurrent assertion at the end of ``mxu_seq`` or
+``mxu_seq_queue``, so it is checked in ``tb_seq`` and in every top-level test. These RTL twins
+rebuild the expected port traffic from the ports and from the op taken at the queue head, with a
+small shadow model under ``ifndef SYNTHESIS``. Where the harness watches one op chosen by the
+solver, the RTL twins watch the first op accepted while none is watched, then the next.
+
 Proof list
 ~~~~~~~~~~
 
@@ -544,31 +550,34 @@ Proof list
      - seq queue_prove
      - k-induction, length 6
      - proved
-     - ``s_queue_consistent``
+     - ``s_queue_consistent``, and ``a_pointers_agree``, ``a_watched_entry_live`` and
+       ``a_watched_entry_popped`` in ``mxu_seq_queue``
    * - the watched op issues once, after exactly the ops accepted ahead of it, with its own fields
        (``f_in_order``, ``f_watch_fields``)
      - seq queue_prove
      - k-induction, length 6
      - proved
-     - ``s_watched_once``, ``s_watched_not_passed``
+     - ``s_watched_once``, ``s_watched_not_passed``, and ``a_in_order`` and
+       ``a_watched_fields`` in ``mxu_seq``
    * - nothing is lost or doubled, because the queue count equals the accepted ops less those
        issued or flushed, and ready follows the count (``f_count``, ``f_ready``)
      - seq queue_prove
      - k-induction, length 6
      - proved
-     - ``s_count``
+     - ``s_count``, and ``a_count`` and ``a_ready`` in ``mxu_seq``
    * - no array, C row, drain or ZERO access sees a tile with a write in flight
        (``f_arr_read``, ``f_crow_read``, ``f_drain_read``, ``f_zero``)
      - seq order_prove
      - PDR, unbounded
      - proved
-     - ``s_arr_read``, ``s_crow_read``, ``s_drain_read``, ``s_zero``
+     - ``s_arr_read``, ``s_crow_read``, ``s_drain_read``, ``s_zero``, and ``a_arr_read``,
+       ``a_crow_read``, ``a_drain_read`` and ``a_zero`` in ``mxu_seq``
    * - a LOAD or STORE is sent only when the memory order allows it (``f_load_cmd``,
        ``f_store_cmd``)
      - seq order_prove
      - PDR, unbounded
      - proved
-     - ``s_load_cmd``, ``s_store_cmd``
+     - ``s_load_cmd``, ``s_store_cmd``, and ``a_load_cmd`` and ``a_store_cmd`` in ``mxu_seq``
    * - every issued op uses the array, drain, C row, result, memory, ZERO and CSR ports in its
        fixed slots (drain at t+18, result at t+1) and in no other cycle (``f_arr_slot``,
        ``f_arr_ctl``, ``f_drain``, ``f_crow_slot``, ``f_crow``, ``f_result``, ``f_mem_cmd``,
@@ -578,7 +587,8 @@ Proof list
      - proved
      - ``s_array_start``, ``s_array_steps``, ``s_array_no_stray``, ``s_array_stop``,
        ``s_drain_slot``, ``s_drain_fields``, ``s_crow``, ``s_crow_slot``, ``s_result``,
-       ``s_commands``
+       ``s_commands``, and ``a_arr_slot``, ``a_arr_ctl``, ``a_drain``, ``a_crow_slot``,
+       ``a_crow``, ``a_result``, ``a_mem_cmd``, ``a_zero_cmd`` and ``a_csr_cmd`` in ``mxu_seq``
    * - five sequencer cover points, among them a chained op that drains once
      - seq cover
      - cover, depth 40
