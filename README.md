@@ -197,10 +197,10 @@ Work that lands with these open items. No test in the suite fails.
   ready arrives late.
 - The lane and placement lemmas under the carry-save proofs are checked by exhaustive simulation
   of the harness rather than by a solver.
-- The formal harness twins run in their own Verilator simulations. Of the proved properties, the
-  sequencer's visibility and memory-order rules and the carry-save pair also stand as assertions in
-  the RTL (mxu_seq, mxu_pe) and so run in every test, while the queue and slot properties run only
-  in the harness simulations.
+- Every proved property stands as a concurrent assertion in the RTL (mxu_seq, mxu_seq_queue and
+  mxu_pe) and so runs in every test, except the 3:2 level lemma of the window tree
+  (`f_csa_exact`). Its twin `s_csa_exact` runs only in the Verilator simulation of the array
+  harness, because it states the sum of free rows that the design never feeds on its own.
 - The synthesis flop mapping overstates sequential area, and the macro pin polarities of the
   fakeregfile wrapper are assumed from the Liberty file, which has no function.
 - The FP vectors and the reference model share no code. The generator decodes FP8 with ml-dtypes,
