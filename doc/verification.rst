@@ -500,15 +500,16 @@ point for the case where no item matches. Expression and toggle coverage are not
      - Measured
    * - lines of ``rtl/``
      - at least 90%
-     - 100.0% (901 of 901), 98.3% (902 of 918) without exclusions
+     - 100.0% (1,004 of 1,004), 98.4% (1,005 of 1,021) without exclusions
    * - branches of ``rtl/``
      - at least 90%
-     - 100.0% (302 of 302), 99.3% (303 of 305) without exclusions
+     - 100.0% (344 of 344), 99.4% (345 of 347) without exclusions
 
 Every file with points is at 100% of lines and branches after the exclusions. Without them
-``mxu_pe.sv`` has 73.6% of its lines, ``mxu_seq.sv`` 99.5% and ``mxu_unpk.sv`` 99.1%.
+``mxu_pe.sv`` has 73.6% of its lines, ``mxu_seq.sv`` 99.7% and ``mxu_unpk.sv`` 99.1%.
 ``mxu_arr.sv`` and the two packages have no points. No test was added for coverage, because
-no unit was below 90%.
+no unit was below 90%. Note that the counts include the shadow logic of the
+sequencer assertions, which is procedural code under ``ifndef SYNTHESIS``.
 
 Formal proofs
 -------------

@@ -81,18 +81,18 @@ Targets are the specification's. The test figures come from the runs of the last
 | tile load bandwidth, LSU latency uniform 4 to 30 cycles | at least 60 B/cycle | 62.4 B/cycle | `make coverage`, load_bw |
 | double-buffered load and compute loop | none (figure only) | 50.4% array busy, 32.2 B/cycle | `make coverage`, dbuf_stream |
 | tests | all pass | 58 of 58 (9 unit testbenches, 49 top-level runs) | `make coverage` |
-| lines of rtl/ with a coverage point | at least 90% | 100.0% (901 of 901), 98.3% without exclusions | `make coverage` |
-| branches of rtl/ | at least 90% | 100.0% (302 of 302), 99.3% without exclusions | `make coverage` |
+| lines of rtl/ with a coverage point | at least 90% | 100.0% (1,004 of 1,004), 98.4% without exclusions | `make coverage` |
+| branches of rtl/ | at least 90% | 100.0% (344 of 344), 99.4% without exclusions | `make coverage` |
 | cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` |
 | proof tasks | all proved | 17 of 17 | `make formal` |
 | mutants | every row killed, at most two waived | 29 killed, 1 waived (m28, proved equivalent) | `make mutants` |
-| .ci/run wall time | about 30 minutes | 12 min 9 s | `.ci/run` |
+| .ci/run wall time | about 30 minutes | 13 min 57 s | `.ci/run` |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +850.5 ps (TNS 0), hold +44.0 ps | `make synth` |
 | cells, full size | none (plan: about 2 million) | about 3.07 million (PE 6,272, FP lane 7,242) | `make synth` |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` |
 | cells, 4x4 netlist | none | 227,387 (17,577 flops, 32 RAM black boxes) | `make gl` |
 
-The .ci/run figure was taken on the 8-core machine while two layout runs used about four of its
+The .ci/run figure was taken on the 8-core machine while two layout runs used about six of its
 cores, so an idle machine should be faster. It has not been timed idle.
 
 `make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed
