@@ -14,9 +14,9 @@ set_load 3.898 [all_outputs]
 
 # UNIT PORTS
 # A unit built alone sees its neighbours' flops plus a long route, 20% of the cycle
-# each way. The block ports below override these values.
+# each way. The block ports below override these values, and the minimum input delay
+# of the other unit ports is set last.
 set_input_delay -clock core_clock -max [expr {0.20 * $clock_period}] $data_inputs
-set_input_delay -clock core_clock -min 25 $data_inputs
 set_output_delay -clock core_clock -max [expr {0.20 * $clock_period}] [all_outputs]
 set_output_delay -clock core_clock -min 0 [all_outputs]
 
@@ -67,3 +67,33 @@ set response_inputs [get_ports -quiet {i_mem_rsp_valid i_mem_rsp i_mem_idle}]
 set_input_delay -clock core_clock -max [expr {0.30 * $clock_period}] $response_inputs
 # Held at least for the fast-corner clock-to-output of the LSU return flops.
 set_input_delay -clock core_clock -min 25 $response_inputs
+
+# UNIT INPUT HOLD
+# A unit input with no block-level constraint above is launched by a flop of a neighbouring
+# unit on the same clock tree. Its minimum delay is therefore taken from the propagated clock
+# at a register clock pin of the unit, so the launch carries the insertion delay that the
+# capture also sees. Note that OpenSTA keeps one reference pin per port and clock when the
+# flow writes the SDC back between stages, so from then on the maximum delay is launched from
+# the same pin. That adds the insertion delay to the setup launch as well.
+set block_inputs {}
+foreach port [concat $reset_port $issue_inputs $request_ready $response_inputs] {
+  lappend block_inputs [get_full_name $port]
+}
+set unit_inputs {}
+foreach port $data_inputs {
+  if {[lsearch -exact $block_inputs [get_full_name $port]] < 0} {
+    lappend unit_inputs $port
+  }
+}
+set clock_pin_names {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  lappend clock_pin_names [get_full_name $pin]
+}
+if {[llength $unit_inputs] > 0} {
+  if {[llength $clock_pin_names] > 0} {
+    set reference_pin [get_pins [lindex [lsort $clock_pin_names] 0]]
+    set_input_delay -clock core_clock -min 25 -reference_pin $reference_pin -add_delay $unit_inputs
+  } else {
+    set_input_delay -clock core_clock -min 25 $unit_inputs
+  }
+}
