@@ -9,6 +9,9 @@ export DESIGN_NAME      = $(MXU_UNIT)
 # The leaves take no size, so their runs are named by the unit alone.
 ifneq ($(filter $(MXU_UNIT),mxu_pe mxu_res_lane),)
   export DESIGN_NICKNAME = $(MXU_UNIT)
+  # A leaf routes no signal above M6. Its abstract blocks every layer it uses, and the
+  # parent grid must reach the leaf's M6 power pins through M7.
+  export MAX_ROUTING_LAYER = M6
 else
   export DESIGN_NICKNAME = $(MXU_UNIT)_$(MXU_SIZE)
 endif
