@@ -85,6 +85,7 @@ ifneq ($(MXU_LEAVES),)
   export ADDITIONAL_LEFS += $(foreach leaf,$(MXU_LEAVES),$(call MXU_LEAF_RESULTS,$(leaf))/$(leaf).lef)
   export ADDITIONAL_LIBS += $(foreach leaf,$(MXU_LEAVES),$(call MXU_LEAF_RESULTS,$(leaf))/$(leaf)_WC.lib)
   export ADDITIONAL_GDS  += $(foreach leaf,$(MXU_LEAVES),$(call MXU_LEAF_RESULTS,$(leaf))/6_final.gds)
+  export PDN_TCL = $(MXU_ROOT)/syn/pnr/pdn_leaves.tcl
 endif
 ifneq ($(MXU_RAMS)$(MXU_LEAVES),)
   export MACRO_PLACE_HALO = 2 2

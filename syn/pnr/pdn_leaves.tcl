@@ -1,0 +1,31 @@
+# SUPPLY NETS
+add_global_connection -net {VDD} -inst_pattern {.*} -pin_pattern {^VDD$} -power
+add_global_connection -net {VSS} -inst_pattern {.*} -pin_pattern {^VSS$} -ground
+set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
+
+# CORE GRID
+# The platform grid with M7 stripes on top, because the leaf abstracts block M1 to M6
+# over their whole area and can only take supply from above.
+define_pdn_grid -name {top} -voltage_domains {CORE} -pins {M6 M7}
+add_pdn_stripe -grid {top} -layer {M1} -width {0.018} -pitch {0.54} -offset {0} -followpins
+add_pdn_stripe -grid {top} -layer {M2} -width {0.018} -pitch {0.54} -offset {0} -followpins
+add_pdn_stripe -grid {top} -layer {M5} -width {0.12} -spacing {0.072} -pitch {2.16} \
+  -offset {1.50}
+add_pdn_stripe -grid {top} -layer {M6} -width {0.288} -spacing {0.096} -pitch {4.32} \
+  -offset {1.504}
+add_pdn_stripe -grid {top} -layer {M7} -width {0.288} -spacing {0.096} -pitch {4.32} \
+  -offset {1.504}
+add_pdn_connect -grid {top} -layers {M1 M2}
+add_pdn_connect -grid {top} -layers {M2 M5}
+add_pdn_connect -grid {top} -layers {M5 M6}
+add_pdn_connect -grid {top} -layers {M6 M7}
+
+# LEAF GRID
+set leaf_names {}
+foreach macro [find_macros] {
+  dict set leaf_names [[$macro getMaster] getName] 1
+}
+define_pdn_grid -macro -cells [dict keys $leaf_names] \
+  -halo "$::env(MACRO_ROWS_HALO_X) $::env(MACRO_ROWS_HALO_Y) $::env(MACRO_ROWS_HALO_X) $::env(MACRO_ROWS_HALO_Y)" \
+  -voltage_domains {CORE} -name {leaf}
+add_pdn_connect -grid {leaf} -layers {M6 M7}
