@@ -136,8 +136,20 @@ timed with the block SDC (syn/mxu.sdc, as in make synth) at a 2.5 ns clock. A un
 block-level constraint, so it takes the default unit-port delays of the SDC (20% of the cycle at
 most, 25 ps in and 0 ps out at least).
 
-- mxu_pe (with its mxu_fpal) and mxu_res_lane are laid out alone. Their abstracts (a LEF and a
-  timing model per corner) are placed as macros in mxu_arr (16 instances) and mxu_res (8 lanes).
+Inside the block, such a unit input is launched by a flop of a neighbouring unit on the same clock
+tree. Its 25 ps minimum delay is therefore measured from the propagated clock at a register clock
+pin of the unit (the first in name order), so the hold check sees about the same insertion delay
+on both sides. The block ports of mxu_top keep their own values. Note that the flow writes the
+SDC back after every stage, and OpenSTA then keeps one reference pin per port and clock for both
+delays. In layout the 500 ps maximum delay of these inputs is also launched from that pin, which
+makes setup tighter by the insertion delay at the pin.
+
+- mxu_pe (with its mxu_fpal) and mxu_res_lane are laid out alone, with signal routing up to M6.
+  Their abstracts (a LEF and a timing model per corner) are placed as macros in mxu_arr
+  (16 instances) and mxu_res (8 lanes).
+- An abstract blocks every layer the leaf uses over its whole area, so the leaf can only take
+  supply from above. mxu_arr and mxu_res use the grid of syn/pnr/pdn_leaves.tcl, which is the
+  platform grid without its ring plus M7 stripes that connect to the M6 power pins of the leaves.
 - mxu_trf places its 32 banks as fakeregfile_32x46 macros through the RAM wrapper of make synth.
 - mxu_seq, mxu_ldst, mxu_unpk and mxu_csr are laid out flat.
 - The reset port is a false path during the floorplan repair, because its net has no buffers
@@ -149,34 +161,49 @@ A unit passes when every net is routed, the router reports no DRC violation, the
 hold slack are 0 ps or more at the slow (WC) and fast (BC) corners, and every data port has an
 input or output delay. syn/pnr/report.py prints the figures below from the flow's reports and
 fails on a missing report, an unparsed line or any missed criterion. The cell count and area
-leave out fillers and tap cells, and slacks are in ps. The figures were measured by the run and
-report scripts of `make pnr` on the units that completed. A complete `make pnr` has not been run.
+leave out fillers and tap cells, and slacks are in ps.
+
+The figures were measured by the run and report scripts of `make pnr` (with 2 or 3 cores each) on
+the units that completed. A complete `make pnr` has not been run. Not every unit was laid out
+with the current scripts:
+
+- mxu_csr_4, mxu_unpk_4 and mxu_seq_4 were laid out before the unit-input hold change and have
+  not been run again.
+- mxu_trf_4 and mxu_res_lane were laid out with the current scripts.
+- mxu_pe was laid out with routing up to M6 but with the earlier SDC, which launched the unit
+  inputs from an ideal clock. It misses WC hold by 0.3 ps on an input path (i_a into
+  u_fpal.o_side). The same layout timed against the current SDC by the signoff script gives
+  +658.9 ps WC setup, +105.2 ps WC hold, +1389.9 ps BC setup and +51.6 ps BC hold, but mxu_pe has
+  not been laid out again with it.
 
 | unit | cells | macros | area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | no delay | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | mxu_csr_4 | 319 | 0 | 41.1 | +1555.4 | +11.1 | +1667.7 | +19.8 | 0 | 0 | 0 | pass |
-| mxu_pe | 7,127 | 0 | 867.7 | +840.9 | +2.4 | +1481.5 | +2.4 | 0 | 0 | 0 | pass |
-| mxu_res_lane | 7,345 | 0 | 881.7 | +120.8 | +20.5 | +1000.3 | +14.5 | 0 | 0 | 0 | pass |
+| mxu_pe | 7,127 | 0 | 867.1 | +843.9 | -0.3 | +1481.6 | +1.7 | 0 | 0 | 0 | FAIL: hold_WC |
+| mxu_res_lane | 6,985 | 0 | 856.3 | +160.1 | +47.6 | +1017.3 | +23.1 | 0 | 0 | 0 | pass |
 | mxu_unpk_4 | 9,819 | 0 | 1,237.0 | +978.9 | +38.7 | +1502.3 | +17.1 | 0 | 0 | 0 | pass |
 | mxu_seq_4 | 11,005 | 0 | 1,538.8 | +295.7 | +50.7 | +407.2 | +20.5 | 0 | 0 | 0 | pass |
+| mxu_trf_4 | 12,781 | 32 | 4,411.0 | +802.2 | +49.4 | +1433.7 | +7.0 | 0 | 0 | 0 | pass |
 
-The remaining units were not laid out:
+The remaining units were not finished:
 
-- mxu_trf (10,374 cells with its 32 macros) and mxu_ldst (29,768 cells) stop in clock tree
-  synthesis, because hold repair reaches the flow's buffer limit. The failing paths start at unit
-  inputs and pass through a few gates only. They are timed from the 25 ps minimum input delay at
-  an ideal launch clock, while the capturing macro or flop sees the full delay of the unit's own
-  clock tree. In mxu_trf the bank read address (i_arr_ctl from mxu_seq) and write data (i_wr from
-  mxu_ldst) miss by up to 268 ps, and -160.9 ps was left after repair. In mxu_ldst the store
-  buffer flops (u_sbuf.data_r, from i_store_col, the A slice of mxu_trf) miss at 3,688
-  endpoints by up to 220.6 ps, and -174.0 ps was left. At block level the launching flops sit on
-  the same clock tree, so the unit-port minimum delay does not model these paths. They need a
-  decision on the unit-port constraint or a register at the unit input.
-- mxu_arr (16 mxu_pe macros, no other cells) and mxu_res (26,386 cells with 8 mxu_res_lane macros)
-  stop in power grid generation with PDN-0006, because the leaf abstracts cover their M6 power
-  pins with M7 routing obstructions. This happens with the platform's default grid and its BLOCKS
-  grid alike. We expect that laying out the leaves with signal routing up to M6 clears it, but
-  this has not been run.
+- mxu_ldst_4 still stops in clock tree synthesis at the flow's buffer limit (6,422 hold buffers).
+  With the unit inputs launched from the clock tree, the hold violations before repair fall from
+  3,688 to 952 endpoints, and no store buffer endpoint appears in the repair log. Every endpoint the
+  log names is in the response register (rsp_r), which takes i_mem_rsp straight from the block port.
+  That port keeps the 25 ps minimum delay of the LSU response at an ideal clock, while rsp_r sees
+  the clock tree of the unit. Repair took the worst hold slack from -242.7 ps to -29.4 ps before it
+  stopped. The same path exists at block level, so it needs a decision on the block-port hold budget
+  (the clock latency at which the LSU launches) or a change in the RTL. Neither was made here.
+- mxu_arr_4 now passes power grid generation. After clock tree synthesis the worst setup slack is
+  -24.3 ps (WC) and the worst hold slack +2.1 ps (BC). The one failing path runs from i_a_opnd at
+  the unit edge through about 900 ps of long-wire buffers to i_a of g_row[3].g_col[1].u_pe. Its 500
+  ps input delay is launched from the reference pin g_row[0].g_col[0].u_pe/i_clk at 526 ps, 66 ps
+  later than the capturing pin, because of the written-back SDC described above. Global routing ran
+  with overflow for six of its 30 extra iterations and was stopped to free the cores, so the unit
+  was not finished. This run placed the mxu_pe abstract of the table above.
+- mxu_res_4 passes power grid generation with the new mxu_res_lane abstract. It was started last and
+  had reached global placement when the runs were stopped, so it was not finished.
 
 ## Known issues
 
