@@ -9,6 +9,9 @@ export DESIGN_NAME      = $(MXU_UNIT)
 # The leaves take no size, so their runs are named by the unit alone.
 ifneq ($(filter $(MXU_UNIT),mxu_pe mxu_res_lane),)
   export DESIGN_NICKNAME = $(MXU_UNIT)
+  # A leaf routes no signal above M6. Its abstract blocks every layer it uses, and the
+  # parent grid must reach the leaf's M6 power pins through M7.
+  export MAX_ROUTING_LAYER = M6
 else
   export DESIGN_NICKNAME = $(MXU_UNIT)_$(MXU_SIZE)
 endif
@@ -82,6 +85,7 @@ ifneq ($(MXU_LEAVES),)
   export ADDITIONAL_LEFS += $(foreach leaf,$(MXU_LEAVES),$(call MXU_LEAF_RESULTS,$(leaf))/$(leaf).lef)
   export ADDITIONAL_LIBS += $(foreach leaf,$(MXU_LEAVES),$(call MXU_LEAF_RESULTS,$(leaf))/$(leaf)_WC.lib)
   export ADDITIONAL_GDS  += $(foreach leaf,$(MXU_LEAVES),$(call MXU_LEAF_RESULTS,$(leaf))/6_final.gds)
+  export PDN_TCL = $(MXU_ROOT)/syn/pnr/pdn_leaves.tcl
 endif
 ifneq ($(MXU_RAMS)$(MXU_LEAVES),)
   export MACRO_PLACE_HALO = 2 2
