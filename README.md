@@ -216,7 +216,16 @@ The remaining units were not finished:
 
 Work that lands with these open items. No test in the suite fails.
 
-- `make pnr` has not passed for every unit (see Layout), so the block is not released.
+- `make pnr` has not passed for every unit, so the block is not released. Two attempts were made
+  at each unit this far (see Layout). mxu_csr, mxu_unpk, mxu_seq, mxu_trf and mxu_res_lane pass at
+  the 4x4 size. mxu_pe misses WC hold by 0.3 ps in its last layout, which still used the earlier
+  unit-input hold budget. mxu_ldst stops in clock tree synthesis at -29.4 ps hold on the response
+  register, whose input comes straight from the i_mem_rsp block port. mxu_arr was stopped in
+  global routing at -24.3 ps WC setup after clock tree synthesis, and mxu_res in global placement.
+- The block-port hold budget assumes an ideal clock at the LSU's launching flops (25 ps minimum
+  input delay). A flop that takes a block input directly, such as the ldst response register,
+  then sees the whole insertion delay of its own clock tree as hold margin to find. The budget
+  should name the LSU's clock latency. It has not been changed.
 - The FP32 overflow flag is never set, because no sum of 64 FP8 products can overflow a finite
   FP32 C (see the Arithmetic section of the interface document).
 - `i_mem_req_ready` drives the request register enable and the context updates directly. It is
