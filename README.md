@@ -216,8 +216,8 @@ The remaining units were not finished:
 
 Work that lands with these open items. No test in the suite fails.
 
-- `make pnr` has not passed for every unit, so the block is not released. Two attempts were made
-  at each unit this far (see Layout). mxu_csr, mxu_unpk, mxu_seq, mxu_trf and mxu_res_lane pass at
+- `make pnr` has not passed for every unit, so the block is not released. Two attempts were made at
+  the units that missed (see Layout). mxu_csr, mxu_unpk, mxu_seq, mxu_trf and mxu_res_lane pass at
   the 4x4 size. mxu_pe misses WC hold by 0.3 ps in its last layout, which still used the earlier
   unit-input hold budget. mxu_ldst stops in clock tree synthesis at -29.4 ps hold on the response
   register, whose input comes straight from the i_mem_rsp block port. mxu_arr was stopped in
