@@ -169,17 +169,14 @@ with the current scripts:
 
 - mxu_csr_4, mxu_unpk_4 and mxu_seq_4 were laid out before the unit-input hold change and have
   not been run again.
-- mxu_trf_4 and mxu_res_lane were laid out with the current scripts.
-- mxu_pe was laid out with routing up to M6 but with the earlier SDC, which launched the unit
-  inputs from an ideal clock. It misses WC hold by 0.3 ps on an input path (i_a into
-  u_fpal.o_side). The same layout timed against the current SDC by the signoff script gives
-  +658.9 ps WC setup, +105.2 ps WC hold, +1389.9 ps BC setup and +51.6 ps BC hold, but mxu_pe has
-  not been laid out again with it.
+- mxu_trf_4, mxu_pe and mxu_res_lane were laid out with the current scripts. An earlier run of
+  mxu_pe with routing up to M6 but with the earlier SDC missed WC hold by 0.3 ps on an input path
+  (i_a into u_fpal.o_side), and mxu_arr_4 below placed its abstract.
 
 | unit | cells | macros | area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | no delay | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | mxu_csr_4 | 319 | 0 | 41.1 | +1555.4 | +11.1 | +1667.7 | +19.8 | 0 | 0 | 0 | pass |
-| mxu_pe | 7,127 | 0 | 867.1 | +843.9 | -0.3 | +1481.6 | +1.7 | 0 | 0 | 0 | FAIL: hold_WC |
+| mxu_pe | 7,092 | 0 | 864.6 | +652.5 | +71.7 | +1387.1 | +41.5 | 0 | 0 | 0 | pass |
 | mxu_res_lane | 6,985 | 0 | 856.3 | +160.1 | +47.6 | +1017.3 | +23.1 | 0 | 0 | 0 | pass |
 | mxu_unpk_4 | 9,819 | 0 | 1,237.0 | +978.9 | +38.7 | +1502.3 | +17.1 | 0 | 0 | 0 | pass |
 | mxu_seq_4 | 11,005 | 0 | 1,538.8 | +295.7 | +50.7 | +407.2 | +20.5 | 0 | 0 | 0 | pass |
@@ -201,9 +198,11 @@ The remaining units were not finished:
   ps input delay is launched from the reference pin g_row[0].g_col[0].u_pe/i_clk at 526 ps, 66 ps
   later than the capturing pin, because of the written-back SDC described above. Global routing ran
   with overflow for six of its 30 extra iterations and was stopped to free the cores, so the unit
-  was not finished. This run placed the mxu_pe abstract of the table above.
-- mxu_res_4 passes power grid generation with the new mxu_res_lane abstract. It was started last and
-  had reached global placement when the runs were stopped, so it was not finished.
+  was not finished. This run placed the abstract of the earlier mxu_pe run.
+- mxu_res_4 passes power grid generation with the new mxu_res_lane abstract. After clock tree
+  synthesis the worst setup slack is +84.9 ps (WC) and the worst hold slack +0.1 ps (BC). It was
+  started last, and global routing had run with overflow for ten of its 30 extra iterations when
+  it was stopped, so it was not finished.
 
 ## Known issues
 
