@@ -216,11 +216,15 @@ The remaining units were not finished:
 Work that lands with these open items. No test in the suite fails.
 
 - `make pnr` has not passed for every unit, so the block is not released. Two attempts were made at
-  the units that missed (see Layout). mxu_csr, mxu_unpk, mxu_seq, mxu_trf and mxu_res_lane pass at
-  the 4x4 size. mxu_pe misses WC hold by 0.3 ps in its last layout, which still used the earlier
-  unit-input hold budget. mxu_ldst stops in clock tree synthesis at -29.4 ps hold on the response
-  register, whose input comes straight from the i_mem_rsp block port. mxu_arr was stopped in
-  global routing at -24.3 ps WC setup after clock tree synthesis, and mxu_res in global placement.
+  the units that missed (see Layout). mxu_csr, mxu_unpk, mxu_seq, mxu_trf (at 4x4), mxu_pe and
+  mxu_res_lane pass. mxu_ldst stops in clock tree synthesis at -29.4 ps hold on the response
+  register, whose input comes straight from the i_mem_rsp block port. mxu_arr was stopped in global
+  routing with overflow at -24.3 ps WC setup after clock tree synthesis, and mxu_res in global
+  routing with overflow at +84.9 ps WC setup and +0.1 ps BC hold.
+- In unit layout the flow writes the SDC back after each stage, and the reference pin of the
+  unit-input hold budget then also moves the launch of the maximum input delay, which costs mxu_arr
+  its setup slack on i_a_opnd. A separate clock-latency figure for unit inputs would avoid it. It has
+  not been tried.
 - The block-port hold budget assumes an ideal clock at the LSU's launching flops (25 ps minimum
   input delay). A flop that takes a block input directly, such as the ldst response register,
   then sees the whole insertion delay of its own clock tree as hold margin to find. The budget
