@@ -86,14 +86,13 @@ Targets are the specification's. The test figures come from the runs of the last
 | cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` |
 | proof tasks | all proved | 17 of 17 | `make formal` |
 | mutants | every row killed, at most two waived | 29 killed, 1 waived (m28, proved equivalent) | `make mutants` |
-| .ci/run wall time | about 30 minutes | 13 min 57 s | `.ci/run` |
+| .ci/run wall time | about 30 minutes | 7 min 41 s on an idle 8-core machine | `.ci/run` |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +850.5 ps (TNS 0), hold +44.0 ps | `make synth` |
 | cells, full size | none (plan: about 2 million) | about 3.07 million (PE 6,272, FP lane 7,242) | `make synth` |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` |
 | cells, 4x4 netlist | none | 227,387 (17,577 flops, 32 RAM black boxes) | `make gl` |
 
-The .ci/run figure was taken on the 8-core machine while two layout runs used about six of its
-cores, so an idle machine should be faster. It has not been timed idle.
+The same .ci/run took 13 min 57 s while two layout runs used about six of the eight cores.
 
 `make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed
 in their own runs and stand in the block run as timing models. The dbuf_stream figure is bounded by
