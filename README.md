@@ -94,7 +94,9 @@ Targets are the specification's. The test figures come from the runs of the last
 
 The same .ci/run took 13 min 57 s while two layout runs used about six of the eight cores.
 
-`make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed
+The `make synth` figures come from its last run, which was before the unit-input hold budget of
+syn/mxu.sdc moved to a reference pin (a change to minimum delays of unit ports only). It was not run
+again. `make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed
 in their own runs and stand in the block run as timing models. The dbuf_stream figure is bounded by
 the port, because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1 KiB in 16 cycles.
 
@@ -111,7 +113,8 @@ in E4M3 and E5M2 (k-induction). The queue issues in order with nothing lost or d
 (k-induction). No read sees a tile with a write in flight, and every issued op runs in its fixed
 slot (PDR, unbounded). k-induction at length 24 closes for the slot properties but not for the
 ordering ones, so PDR proves both. Every proved property also runs as a concurrent assertion in a
-Verilator simulation of the same harness, in the same target. The proof list is in the Formal
+Verilator simulation of the same harness, in the same target, and all but the 3:2 level lemma
+stand as assertions in the RTL, which every test runs. The proof list is in the Formal
 proofs section of the verification plan.
 
 `make mutants` applies each row of dv/mutants/mutants.tsv to its own copy of the tree and builds
@@ -124,7 +127,8 @@ shift of 0 at the boundary. It is waived in dv/mutants/waivers.tsv, and its Yosy
 and fails the target if a cell stays unproven. The drawing rule of dv/mutants/draw.sh puts 15 rows
 in control logic and 15 in the datapath by file and keyword. Read line by line, m10 (the row
 address adder), m12 (an ID field shift) and m14 (a rotator mux, which the rule counts as control
-because the word stage contains tag) are datapath, and m20 (a side-register enable) is control.
+because the word stage contains tag) are datapath, and m20 (a side-register enable) is control,
+so by that reading 13 rows are in control logic and 17 in the datapath.
 
 `make gl` synthesizes the 4x4 top flat for ASAP7 with the RAM wrapper kept as a black box, and
 runs the netlist in Icarus Verilog with the platform's cell models and the behavioural RAM, from
