@@ -5,8 +5,6 @@ set size $::env(GL_SIZE)
 set out $::env(GL_OUT)
 set libs $::env(GL_LIBS)
 set macro_libs $::env(GL_MACRO_LIBS)
-set platform $::env(FLOW_HOME)/platforms/asap7
-set clock_period 2500
 set dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 set lib_args {}
@@ -39,21 +37,8 @@ delete t:\$print
 opt -purge
 
 # CELL MAPPING
-techmap -map $platform/yoSys/cells_latch_R.v
-dfflibmap {*}$lib_args {*}$dont_use_args
-opt
-setundef -zero
-
-set constr [open $out.abc.constr w]
-puts $constr "set_driving_cell BUFx2_ASAP7_75t_R"
-puts $constr "set_load 3.898"
-close $constr
-abc -script $::env(FLOW_HOME)/scripts/abc_speed.script {*}$lib_args {*}$dont_use_args \
-  -constr $out.abc.constr -D $clock_period
-
-splitnets
-opt_clean -purge
-hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+source syn/synth/map_cells.tcl
+mxu_map_cells $out $lib_args $dont_use_args
 insbuf -buf BUFx2_ASAP7_75t_R A Y
 
 # REPORTS AND NETLIST
