@@ -65,6 +65,28 @@ package mxu_dp_pkg;
     logic fp;
   } pe_ctl_t;
 
+  // CARRY-SAVE TREE SIZE
+  // Rows left after a number of 3:2 levels, and the levels that bring rows down to two.
+  function automatic int tree_rows(int rows, int level);
+    int count;
+    count = rows;
+    for (int step = 0; step < level; step++) begin
+      count = (count / 3) * 2 + count % 3;
+    end
+    return count;
+  endfunction
+
+  function automatic int tree_depth(int rows);
+    int depth;
+    depth = 0;
+    while (tree_rows(
+        rows, depth
+    ) > 2) begin
+      depth++;
+    end
+    return depth;
+  endfunction
+
   typedef a_lane_t [mxu_pkg::LANES-1:0] a_opnd_t;
   typedef b_lane_t [mxu_pkg::LANES-1:0] b_opnd_t;
 

@@ -34,26 +34,6 @@ module mxu_pe
   typedef logic [LANE_W-1:0] lane_vec_t;
   typedef logic [WIN_W-1:0] win_vec_t;
 
-  function automatic int tree_rows(int rows, int level);
-    int count;
-    count = rows;
-    for (int step = 0; step < level; step++) begin
-      count = (count / 3) * 2 + count % 3;
-    end
-    return count;
-  endfunction
-
-  function automatic int tree_depth(int rows);
-    int depth;
-    depth = 0;
-    while (tree_rows(
-        rows, depth
-    ) > 2) begin
-      depth++;
-    end
-    return depth;
-  endfunction
-
   localparam int TREE_DEPTH = tree_depth(PLACED_ROWS);
 
   // LANE COMPRESSION

@@ -343,26 +343,6 @@ module mxu_fv_arr
   // time in their own task and the FP pair proofs assume them.
   localparam int PLACED_ROWS = 2 * LANES;
 
-  function automatic int tree_rows(int rows, int level);
-    int count;
-    count = rows;
-    for (int step = 0; step < level; step++) begin
-      count = (count / 3) * 2 + count % 3;
-    end
-    return count;
-  endfunction
-
-  function automatic int tree_depth(int rows);
-    int depth;
-    depth = 0;
-    while (tree_rows(
-        rows, depth
-    ) > 2) begin
-      depth++;
-    end
-    return depth;
-  endfunction
-
   localparam int TREE_DEPTH = tree_depth(PLACED_ROWS);
 
   logic [ROWS-1:0][COLS-1:0] csa_ok;
