@@ -483,9 +483,8 @@ exclusion that has no reason or matches no point. A test in the known-issues lis
 before it writes its data is named and left out of the figures.
 
 Exclusions sit in ``dv/tests/coverage_exclusions.txt``, one line each as ``file:line[-line]
-reason``, and remove every point on those lines from both counts. There are three: the
-elaboration-time functions that size the PE tree, the default arm of the sequencer freeze case,
-and an if arm in the operand decoder that ends in ``return``. Verilator 5.052 never counts such an
+reason``, and remove every point on those lines from both counts. There are two: the
+default arm of the sequencer freeze case, and an if arm in the operand decoder that ends in ``return``. Verilator 5.052 never counts such an
 arm, even when it runs.
 
 Note that Verilator places points only in procedural code. Continuous assignments, and so the
@@ -500,14 +499,15 @@ point for the case where no item matches. Expression and toggle coverage are not
      - Measured
    * - lines of ``rtl/``
      - at least 90%
-     - 100.0% (1,004 of 1,004), 98.4% (1,005 of 1,021) without exclusions
+     - 100.0% (1,004 of 1,004), 99.8% (1,005 of 1,007) without exclusions
    * - branches of ``rtl/``
      - at least 90%
      - 100.0% (344 of 344), 99.4% (345 of 347) without exclusions
 
 Every file with points is at 100% of lines and branches after the exclusions. Without them
-``mxu_pe.sv`` has 73.6% of its lines, ``mxu_seq.sv`` 99.7% and ``mxu_unpk.sv`` 99.1%.
-``mxu_arr.sv`` and the two packages have no points. No test was added for coverage, because
+``mxu_seq.sv`` has 99.7% of its lines and ``mxu_unpk.sv`` 99.1%. ``mxu_arr.sv`` and the two
+packages have no points. The functions that size the PE tree sit in ``mxu_dp_pkg`` and run only
+at elaboration, so they carry none either. No test was added for coverage, because
 no unit was below 90%. Note that the counts include the shadow logic of the
 sequencer assertions, which is procedural code under ``ifndef SYNTHESIS``.
 
@@ -737,12 +737,12 @@ of the flop models, which a zero-delay run does not use. Icarus cannot parse the
    * - Figure
      - Measured by ``make gl``
    * - cells of the 4x4 netlist
-     - 227,387, of which 17,577 flops, 16 clock gates and 32 RAM black boxes (28,300 µm² of
+     - 234,800, of which 17,577 flops, 16 clock gates and 32 RAM black boxes (28,932 µm² of
        cell area without the RAMs)
    * - synthesis time
-     - 919 s, with other jobs on the 8-core machine (abc takes about 80%)
+     - 655 s on the 8-core machine with little else running
    * - Icarus compile and run
-     - 14 s and 15 s, 2.3 GB at compile
+     - 12 s and 12 s, 2.3 GB at compile
    * - result
      - RESULT: PASS, every op done and the unit idle 67 cycles after reset
 

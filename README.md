@@ -81,7 +81,7 @@ Targets are the specification's. The test figures come from the runs of the last
 | tile load bandwidth, LSU latency uniform 4 to 30 cycles | at least 60 B/cycle | 62.4 B/cycle | `make coverage`, load_bw |
 | double-buffered load and compute loop | none (figure only) | 50.4% array busy, 32.2 B/cycle | `make coverage`, dbuf_stream |
 | tests | all pass | 58 of 58 (9 unit testbenches, 49 top-level runs) | `make coverage` |
-| lines of rtl/ with a coverage point | at least 90% | 100.0% (1,004 of 1,004), 98.4% without exclusions | `make coverage` |
+| lines of rtl/ with a coverage point | at least 90% | 100.0% (1,004 of 1,004), 99.8% without exclusions | `make coverage` |
 | branches of rtl/ | at least 90% | 100.0% (344 of 344), 99.4% without exclusions | `make coverage` |
 | cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` |
 | proof tasks | all proved | 17 of 17 | `make formal` |
@@ -90,7 +90,7 @@ Targets are the specification's. The test figures come from the runs of the last
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +850.5 ps (TNS 0), hold +44.0 ps | `make synth` |
 | cells, full size | none (plan: about 2 million) | about 3.07 million (PE 6,272, FP lane 7,242) | `make synth` |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` |
-| cells, 4x4 netlist | none | 227,387 (17,577 flops, 32 RAM black boxes) | `make gl` |
+| cells, 4x4 netlist | none | 234,800 (17,577 flops, 32 RAM black boxes) | `make gl` |
 
 The same .ci/run took 13 min 57 s while two layout runs used about six of the eight cores.
 
@@ -104,7 +104,7 @@ the port, because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1
 state. Twelve of the top-level runs are constrained-random tests (crand_*), which draw micro-ops,
 tile images and the behaviour of the core and LSU models from classes with constraints. Verilator
 places coverage points only in procedural code, so continuous assignments (the array wiring and
-most of the input tile file) are not measured. The three exclusions and their reasons are in
+most of the input tile file) are not measured. The two exclusions and their reasons are in
 dv/tests/coverage_exclusions.txt, and the two waived cover bins in dv/tests/cover_waivers.txt.
 
 `make formal` proves at a 2x2 array with 2 K pairs a step and 16 steps. The carry-save pair of every
@@ -132,8 +132,8 @@ so by that reading 13 rows are in control logic and 17 in the datapath.
 
 `make gl` synthesizes the 4x4 top flat for ASAP7 with the RAM wrapper kept as a black box, and
 runs the netlist in Icarus Verilog with the platform's cell models and the behavioural RAM, from
-unknown state. Synthesis took 919 s with other jobs on the machine, and the Icarus compile and run
-took 14 s and 15 s. `make gl GL_STEPS=rtl` runs the same testbench on the RTL in Verilator.
+unknown state. Synthesis took 655 s with little else on the machine, and the Icarus compile and run
+took 12 s each. `make gl GL_STEPS=rtl` runs the same testbench on the RTL in Verilator.
 
 `make model` checks the two Murphi models of the memory-port protocol.
 
