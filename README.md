@@ -86,7 +86,7 @@ Targets are the specification's. The test figures come from the runs of the last
 | cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` |
 | proof tasks | all proved | 17 of 17 | `make formal` |
 | mutants | every row killed, at most two waived | 29 killed, 1 waived (m28, proved equivalent) | `make mutants` |
-| .ci/run wall time | about 30 minutes | 7 min 41 s on an idle 8-core machine | `.ci/run` |
+| .ci/run wall time | about 30 minutes | 8 min 19 s on an idle 8-core machine | `.ci/run` |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +850.5 ps (TNS 0), hold +44.0 ps | `make synth` |
 | cells, full size | none (plan: about 2 million) | about 3.07 million (PE 6,272, FP lane 7,242) | `make synth` |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` |
