@@ -61,6 +61,12 @@ export NUM_CORES := $(shell n=$$(nproc); [ $$n -gt $(MXU_CORES) ] && n=$(MXU_COR
 export PRE_FLOORPLAN_TCL  = $(MXU_ROOT)/syn/pnr/reset_false.tcl
 export POST_FLOORPLAN_TCL = $(MXU_ROOT)/syn/pnr/reset_timed.tcl
 
+# PORT CLOCK LATENCY
+# After the clock tree is built, the hook sets the unit's own mean insertion delay on the
+# port clock and then runs the repair that the stock stage would have run before it.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(MXU_ROOT)/syn/pnr/port_latency.tcl
+
 # MACROS
 # The input tiles sit in register-file macros, and the repeated leaves come in as the
 # abstracts of their own runs under MXU_MACRO_HOME.

@@ -7,6 +7,23 @@ from pathlib import Path
 FIELDS = ["cells", "macros", "area", "setup_WC", "hold_WC", "setup_BC", "hold_BC", "unrouted",
           "undelayed_ports"]
 LINE = re.compile(r"^(\w+) (-?\d+(?:\.\d+)?)$")
+PORT_EDGE = re.compile(r"^\s*\S+\s+\S+\s+clock port_clock \(rise edge\)$")
+PORT_LATENCY = re.compile(r"^\s*(-?\d+\.\d+)\s+-?\d+\.\d+\s+clock (network delay|source latency)")
+
+
+def port_latency(paths):
+    # The line after each port clock edge gives its latency. Both paths must show one.
+    lines = paths.read_text().splitlines()
+    found = []
+    for number, line in enumerate(lines[:-1]):
+        if PORT_EDGE.match(line):
+            match = PORT_LATENCY.match(lines[number + 1])
+            if not match:
+                raise ValueError(f"{paths}:{number + 2}: no port clock latency in '{lines[number + 1]}'")
+            found.append(float(match.group(1)))
+    if len(found) < 2:
+        raise ValueError(f"{paths}: {len(found)} port clock edges, expected an input and an output path")
+    return found[0]
 
 
 def read_unit(work, name):
@@ -23,6 +40,8 @@ def read_unit(work, name):
     missing = [field for field in FIELDS if field not in figures]
     if missing:
         raise ValueError(f"{signoff}: no {', '.join(missing)}")
+
+    figures["port_latency"] = port_latency(signoff.with_name("7_port_paths.txt"))
 
     # ROUTER DRC
     metrics = json.loads((base / "logs" / "asap7" / name / "base" / "5_2_route.json").read_text())
@@ -41,8 +60,8 @@ names = sys.argv[2:]
 if not names:
     sys.exit("usage: report.py WORK_DIR UNIT_RUN...")
 
-header = ["unit", "cells", "macros", "area um2", "WC setup", "WC hold", "BC setup", "BC hold",
-          "DRC", "unrouted", "no delay", "result"]
+header = ["unit", "cells", "macros", "area um2", "port latency", "WC setup", "WC hold",
+          "BC setup", "BC hold", "DRC", "unrouted", "no delay", "result"]
 print("| " + " | ".join(header) + " |")
 print("|" + "---|" * len(header))
 passed = True
@@ -55,7 +74,8 @@ for name in names:
         continue
     missed = failures(figures)
     passed = passed and not missed
-    row = [name, f"{figures['cells']:,.0f}", f"{figures['macros']:.0f}", f"{figures['area']:,.1f}"]
+    row = [name, f"{figures['cells']:,.0f}", f"{figures['macros']:.0f}", f"{figures['area']:,.1f}",
+           f"{figures['port_latency']:.1f}"]
     row += [f"{figures[key]:+.1f}" for key in ("setup_WC", "hold_WC", "setup_BC", "hold_BC")]
     row += [f"{figures['drc']:.0f}", f"{figures['unrouted']:.0f}",
             f"{figures['undelayed_ports']:.0f}"]

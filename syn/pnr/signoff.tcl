@@ -71,3 +71,9 @@ foreach line [split [read $ports] "\n"] {
 close $ports
 puts $out "undelayed_ports $undelayed"
 close $out
+
+# PORT PATHS
+# The worst input path and the worst output path, each showing the port clock latency.
+set paths_file $::env(REPORTS_DIR)/7_port_paths.txt
+report_checks -from [all_inputs -no_clocks] -format full_clock_expanded > $paths_file
+report_checks -to [all_outputs] -format full_clock_expanded >> $paths_file
