@@ -75,6 +75,8 @@ close $summary
 
 # TIMING MODEL
 # A repeated module is timed alone and stands in the block run as an extracted model.
+# It carries no clock latency, because the block run applies its own at the cell's clock pin.
 if {[info exists ::env(STA_MODEL)] && $::env(STA_MODEL) ne ""} {
+  set_clock_latency 0 [get_clocks core_clock]
   write_timing_model -library_name ${top}_model -cell_name $top $::env(STA_MODEL)
 }
