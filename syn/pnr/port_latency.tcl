@@ -1,22 +1,28 @@
 # Runs after clock tree synthesis, in place of the stock repair, which config.mk skips.
 
 # MEASURED INSERTION DELAY
-# The mean clock arrival at the register and macro clock pins of the unit, at the setup
-# corner, becomes the source latency of port_clock.
-set total 0.0
+# The mean clock arrival at the register and macro clock pins of the unit becomes the source
+# latency of port_clock. The constraints hold one value for both corners, so it is the mean
+# of the late arrivals, which come from the slow corner. The fast-corner mean is printed
+# beside it, because the gap between the two is the error of the fast-corner hold checks.
+set late_total 0.0
+set early_total 0.0
 set count 0
 foreach pin [all_registers -clock_pins] {
-  set arrival [get_property $pin arrival_max_rise]
-  if { $arrival ne "" && $arrival ne "INF" } {
-    set total [expr { $total + $arrival }]
+  set late [get_property $pin arrival_max_rise]
+  set early [get_property $pin arrival_min_rise]
+  if { $late ne "" && $late ne "INF" && $early ne "" && $early ne "INF" } {
+    set late_total [expr { $late_total + $late }]
+    set early_total [expr { $early_total + $early }]
     incr count
   }
 }
 if { $count == 0 } {
   error "port_latency: no register clock pin with a clock arrival"
 }
-set latency [expr { $total / $count }]
-puts [format "port_latency: mean insertion delay %.1f ps over %d clock pins" $latency $count]
+set latency [expr { $late_total / $count }]
+puts [format "port_latency: mean insertion delay %.1f ps (slow corner), %.1f ps (fast corner)\
+  over %d clock pins" $latency [expr { $early_total / $count }] $count]
 set_clock_latency -source $latency [get_clocks port_clock]
 
 # REPAIR
