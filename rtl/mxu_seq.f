@@ -1,2 +1,3 @@
 rtl/mxu_seq_queue.sv
 rtl/mxu_seq.sv
+rtl/mxu_seq_checker.sv
