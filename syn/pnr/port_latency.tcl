@@ -2,9 +2,9 @@
 
 # MEASURED INSERTION DELAY
 # The mean clock arrival at the register and macro clock pins of the unit becomes the source
-# latency of port_clock. The constraints hold one value for both corners, so it is the mean
-# of the late arrivals, which come from the slow corner. The fast-corner mean is printed
-# beside it, because the gap between the two is the error of the fast-corner hold checks.
+# latency of port_clock. The constraints hold one latency for both corners, so it is the mean
+# of the late arrivals, which come from the slow corner. Every setup check and the input hold
+# check are then exact at the slow corner.
 set late_total 0.0
 set early_total 0.0
 set count 0
@@ -21,9 +21,17 @@ if { $count == 0 } {
   error "port_latency: no register clock pin with a clock arrival"
 }
 set latency [expr { $late_total / $count }]
+set gap [expr { $latency - $early_total / $count }]
 puts [format "port_latency: mean insertion delay %.1f ps (slow corner), %.1f ps (fast corner)\
-  over %d clock pins" $latency [expr { $early_total / $count }] $count]
+  over %d clock pins" $latency [expr { $latency - $gap }] $count]
 set_clock_latency -source $latency [get_clocks port_clock]
+
+# OUTPUT HOLD
+# Output hold binds at the fast corner, where the capturing flops see the shorter tree. The
+# minimum output delay (0 ps for every output in the SDC) is raised by the gap between the
+# two means, so the check is exact there. At the slow corner it is then lenient by the gap,
+# where an output changes at least one clock to output after the capture edge anyway.
+set_output_delay -clock port_clock -min $gap [all_outputs]
 
 # REPAIR
 # The same steps that the stock CTS stage runs, now against the measured latency.
