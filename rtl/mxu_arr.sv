@@ -14,6 +14,11 @@ module mxu_arr
     input logic i_rst_n,
     input logic i_gate_en,
 
+    // Only valid is read, the drain slot t+18.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input drain_t i_drain,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Only the assertions read the op fields.
     /* verilator lint_off UNUSEDSIGNAL */
     input arr_ctl_t            i_arr_ctl,
@@ -22,8 +27,12 @@ module mxu_arr
     input a_opnd_t  [ROWS-1:0] i_a_opnd,
     input b_opnd_t  [COLS-1:0] i_b_opnd,
 
-    output pe_out_t [ROWS-1:0][COLS-1:0] o_pe
+    output pe_out_t [ROWS/2-1:0][COLS-1:0] o_drain_bus
 );
+
+  localparam int PAIRS = ROWS / 2;
+
+  pe_out_t [ROWS-1:0][COLS-1:0] pe_out;
 
   // CELLS
   for (genvar row = 0; row < ROWS; row++) begin : g_row
@@ -39,8 +48,45 @@ module mxu_arr
           .i_fp     (i_pe_ctl[row].fp),
           .i_a      (i_a_opnd[row]),
           .i_b      (i_b_opnd[col]),
-          .o_pe     (o_pe[row][col])
+          .o_pe     (pe_out[row][col])
       );
+    end
+  end
+
+  // DRAIN BUSES
+  // The two rows of a pair share one bus per column. In the drain cycle the bus carries
+  // the even row straight from its accumulator while the odd row is copied into a register
+  // beside the pair, and the next cycle the bus carries that copy. The register sits here
+  // rather than in the cell, so the cell stays one macro for every place and an even-row
+  // cell carries no unused register.
+  for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair
+    logic beat1_r;  // odd row on the bus
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        beat1_r <= 1'b0;
+      end else begin
+        beat1_r <= i_drain.valid;
+      end
+    end
+
+    for (genvar col = 0; col < COLS; col++) begin : g_col
+      logic    drain_clk;
+      pe_out_t odd_r;
+
+      // The copy loads only on a drain.
+      mxu_clkgate u_drain_gate (
+          .i_clk    (i_clk),
+          .i_en     (i_drain.valid),
+          .i_test_en(1'b0),
+          .o_gclk   (drain_clk)
+      );
+
+      always_ff @(posedge drain_clk) begin
+        odd_r <= pe_out[2*pair+1][col];
+      end
+
+      assign o_drain_bus[pair][col] = beat1_r ? odd_r : pe_out[2*pair][col];
     end
   end
 
@@ -72,6 +118,10 @@ module mxu_arr
   ) && i_arr_ctl.chain_start == $past(
       i_arr_ctl.chain_start
   ));
+
+  // Drains are at least one op apart, so the two beats never overlap the next drain.
+  a_drain_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain.valid |-> !g_pair[0].beat1_r);
 
   // A chain continues only straight behind an INT op of the same format.
   a_chain_back_to_back :

@@ -41,7 +41,7 @@ package mxu_pkg;
   localparam int EXP_SUM_W = 6;  // ea + eb of effective biased exponents
 
   // ARCHITECTURAL SLOTS, relative to the issue cycle t
-  localparam int SLOT_DRAIN = 18;  // res captures the accumulators
+  localparam int SLOT_DRAIN = 18;  // beat 0 of the drain, beat 1 follows
   localparam int SLOT_VISIBLE = 22;  // every C row and the flags visible
   localparam int SLOT_RESULT = 1;  // READC and CSRR data on the result port
 

@@ -71,7 +71,7 @@ module mxu_top
   mxu_dp_pkg::a_opnd_t [ROWS-1:0] unpk_a_opnd;
   mxu_dp_pkg::b_opnd_t [COLS-1:0] unpk_b_opnd;
   mxu_dp_pkg::pe_ctl_t [ROWS-1:0] unpk_pe_ctl;
-  pe_out_t [ROWS-1:0][COLS-1:0] arr_pe;
+  pe_out_t [ROWS/2-1:0][COLS-1:0] arr_drain_bus;
 
   // SEQUENCER
   mxu_seq #(
@@ -145,12 +145,13 @@ module mxu_top
   ) u_arr (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_gate_en(csr_gate_en),
-      .i_arr_ctl(unpk_arr_ctl),
-      .i_pe_ctl (unpk_pe_ctl),
-      .i_a_opnd (unpk_a_opnd),
-      .i_b_opnd (unpk_b_opnd),
-      .o_pe     (arr_pe)
+      .i_gate_en  (csr_gate_en),
+      .i_drain    (seq_drain),
+      .i_arr_ctl  (unpk_arr_ctl),
+      .i_pe_ctl   (unpk_pe_ctl),
+      .i_a_opnd   (unpk_a_opnd),
+      .i_b_opnd   (unpk_b_opnd),
+      .o_drain_bus(arr_drain_bus)
   );
 
   // RESULT STAGE AND ACCUMULATOR TILES
@@ -162,7 +163,7 @@ module mxu_top
       .i_rst_n       (i_rst_n),
       .i_arr_ctl     (unpk_arr_ctl),
       .i_drain       (seq_drain),
-      .i_pe          (arr_pe),
+      .i_drain_bus   (arr_drain_bus),
       .i_czero       (seq_czero),
       .i_crow_rd     (seq_crow_rd),
       .o_crow_rd_data(res_crow_rd_data),
