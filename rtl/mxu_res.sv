@@ -1,4 +1,4 @@
-// Result stage: drain capture, C add and FP32 rounding, and the four accumulator tiles.
+// Result stage: C add and FP32 rounding of the two drain beats in two halves, and the C tiles.
 module mxu_res
   import mxu_pkg::*;
 #(
@@ -14,10 +14,10 @@ module mxu_res
     // DRAIN FROM THE ARRAY
     // Only the step, the format and valid are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input arr_ctl_t                      i_arr_ctl,
+    input arr_ctl_t                        i_arr_ctl,
     /* verilator lint_on UNUSEDSIGNAL */
-    input drain_t                        i_drain,
-    input pe_out_t  [ROWS-1:0][COLS-1:0] i_pe,
+    input drain_t                          i_drain,
+    input pe_out_t  [ROWS/2-1:0][COLS-1:0] i_drain_bus,
 
     // TILE PORTS
     input  czero_t        i_czero,
@@ -28,101 +28,34 @@ module mxu_res
     output fflags_t o_fflags_set
 );
 
-  localparam int HALF = ROWS / 2;
-
-  typedef logic [WORD_W-1:0] word_t;
+  localparam int PAIRS = ROWS / 2;
+  localparam int LOW_PAIRS = PAIRS / 2;  // none at ROWS = 2
+  localparam int SPLIT_ROW = 2 * LOW_PAIRS;  // first row of the high half
 
   typedef struct packed {
     logic    valid;
-    logic    upper;
+    logic    odd;
     c_tile_t c_tile;
   } beat_t;
 
-  word_t   [N_C_TILES-1:0][ROWS-1:0][COLS-1:0] tiles;
-  word_t   [     ROWS-1:0][COLS-1:0]           drain_c;
-
-  // UPPER BEAT CAPTURE
-  // Rows 0..HALF-1 enter the lanes straight from the accumulators and the tile in the
-  // drain cycle. The upper rows wait here for one cycle and enter the same lanes next.
-  logic                                        upper_valid_r;
-  c_tile_t                                     upper_tile_r;
-  pe_out_t [     HALF-1:0][COLS-1:0]           upper_pe_r;
-  word_t   [     HALF-1:0][COLS-1:0]           upper_c_r;
-
-  assign drain_c = tiles[i_drain.c_tile];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      upper_valid_r <= 1'b0;
-    end else begin
-      upper_valid_r <= i_drain.valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_drain.valid) begin
-      upper_tile_r <= i_drain.c_tile;
-      upper_pe_r   <= i_pe[ROWS-1:HALF];
-      upper_c_r    <= drain_c[ROWS-1:HALF];
-    end
-  end
-
-  // LANE FORMAT
-  // One flop per lane row drives the format, because a single net into all the lanes
-  // misses the cycle. Beat 0 starts in the drain cycle, so the copies load from the op's
-  // last array step one cycle earlier and hold through beat 1. The next op reaches its
-  // last step 16 cycles later at the earliest. The copies are equal, so every one is
-  // marked keep to stop synthesis from merging them back into a single flop.
-  logic last_step;
-  fmt_e [HALF-1:0] lane_fmt;
-
-  assign last_step = i_arr_ctl.valid && i_arr_ctl.step == step_t'(STEPS - 1);
-
-  for (genvar r = 0; r < HALF; r++) begin : g_fmt_row
-    fmt_e fmt_r;
-
-    (* keep *)
-    always_ff @(posedge i_clk) begin
-      if (last_step) begin
-        fmt_r <= i_arr_ctl.fmt;
-      end
-    end
-
-    assign lane_fmt[r] = fmt_r;
-  end
-
-  // LANES
-  beat_t                        lane_beat;
-  logic    [HALF-1:0][COLS-1:0] lane_valid;
-  word_t   [HALF-1:0][COLS-1:0] lane_result;
-  fflags_t [HALF-1:0][COLS-1:0] lane_fflags;
-
-  assign lane_beat.valid  = i_drain.valid || upper_valid_r;
-  assign lane_beat.upper  = !i_drain.valid;
-  assign lane_beat.c_tile = i_drain.valid ? i_drain.c_tile : upper_tile_r;
-
-  for (genvar r = 0; r < HALF; r++) begin : g_lane_row
-    for (genvar c = 0; c < COLS; c++) begin : g_lane_col
-      mxu_res_lane u_lane (
-          .i_clk   (i_clk),
-          .i_rst_n (i_rst_n),
-          .i_valid (lane_beat.valid),
-          .i_fmt   (lane_fmt[r]),
-          .i_pe    (i_drain.valid ? i_pe[r][c] : upper_pe_r[r][c]),
-          .i_c     (i_drain.valid ? drain_c[r][c] : upper_c_r[r][c]),
-          .o_valid (lane_valid[r][c]),
-          .o_result(lane_result[r][c]),
-          .o_fflags(lane_fflags[r][c])
-      );
-    end
-  end
-
-  // WRITE-BACK TIMING
-  // The lanes take three cycles, so the lower rows land at the end of t+20 and the
-  // upper rows at the end of t+21.
+  // BEAT TIMING
+  // Beat 0 is the drain cycle and beat 1 the cycle after it, when beat1_r holds beat 0.
+  // Beat 1 reads the odd C rows straight from the tile a cycle after the drain. No write
+  // to that tile can land in between, because the scoreboard lands older writes before
+  // the drain and younger ones after the odd rows are written back.
+  beat_t lane_beat;
   beat_t beat1_r;
   beat_t beat2_r;
+  logic  odd_beat;
 
+  assign odd_beat = beat1_r.valid && !beat1_r.odd;
+
+  assign lane_beat.valid = i_drain.valid || odd_beat;
+  assign lane_beat.odd = !i_drain.valid;
+  assign lane_beat.c_tile = i_drain.valid ? i_drain.c_tile : beat1_r.c_tile;
+
+  // The lanes take three cycles, so the even rows land at the end of t+20 and the odd
+  // rows at the end of t+21.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat1_r.valid <= 1'b0;
@@ -134,51 +67,97 @@ module mxu_res
   end
 
   always_ff @(posedge i_clk) begin
-    beat1_r.upper  <= lane_beat.upper;
+    beat1_r.odd    <= lane_beat.odd;
     beat1_r.c_tile <= lane_beat.c_tile;
-    beat2_r.upper  <= beat1_r.upper;
+    beat2_r.odd    <= beat1_r.odd;
     beat2_r.c_tile <= beat1_r.c_tile;
   end
 
-  // FLAGS
-  fflags_t lane_fflags_any;
-  fflags_t lower_fflags_r;
+  // LANE FORMAT
+  // One flop per pair drives the format of its lanes, because a single net into all the
+  // lanes misses the cycle. Beat 0 starts in the drain cycle, so the copies load from the
+  // op's last array step one cycle earlier and hold through beat 1. The next op reaches
+  // its last step 16 cycles later at the earliest. The copies are equal, so every one is
+  // marked keep to stop synthesis from merging them back into a single flop.
+  logic last_step;
+  fmt_e [PAIRS-1:0] lane_fmt;
 
-  always_comb begin
-    lane_fflags_any = '0;
-    for (int r = 0; r < HALF; r++) begin
-      for (int c = 0; c < COLS; c++) begin
-        lane_fflags_any |= lane_fflags[r][c];
+  assign last_step = i_arr_ctl.valid && i_arr_ctl.step == step_t'(STEPS - 1);
+
+  for (genvar p = 0; p < PAIRS; p++) begin : g_fmt_pair
+    fmt_e fmt_r;
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (last_step) begin
+        fmt_r <= i_arr_ctl.fmt;
       end
     end
+
+    assign lane_fmt[p] = fmt_r;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (beat2_r.valid && !beat2_r.upper) begin
-      lower_fflags_r <= lane_fflags_any;
+  // HALVES
+  // Half 0 takes pairs 0..LOW_PAIRS-1 and half 1 the rest. An empty half reads as zero.
+  logic    [1:0][COLS-1:0][WORD_W-1:0] half_rd_data;
+  fflags_t [1:0]                       half_fflags;
+  logic                                wr_high;
+  logic                                rd_high;
+
+  assign wr_high = int'(i_crow_wr.row) >= SPLIT_ROW;
+  assign rd_high = int'(i_crow_rd.row) >= SPLIT_ROW;
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    localparam int FIRST = (h == 0) ? 0 : LOW_PAIRS;
+    localparam int COUNT = (h == 0) ? LOW_PAIRS : PAIRS - LOW_PAIRS;
+
+    if (COUNT > 0) begin : g_lanes
+      mxu_res_half #(
+          .COLS      (COLS),
+          .FIRST_PAIR(FIRST),
+          .PAIRS     (COUNT)
+      ) u_half (
+          .i_clk          (i_clk),
+          .i_rst_n        (i_rst_n),
+          .i_lane_valid   (lane_beat.valid),
+          .i_lane_odd     (lane_beat.odd),
+          .i_lane_c_tile  (lane_beat.c_tile),
+          .i_lane_fmt     (lane_fmt[FIRST+:COUNT]),
+          .i_drain_bus    (i_drain_bus[FIRST+:COUNT]),
+          .i_wb_valid     (beat2_r.valid),
+          .i_wb_odd       (beat2_r.odd),
+          .i_wb_c_tile    (beat2_r.c_tile),
+          .i_czero        (i_czero),
+          .i_row_wr       (i_crow_wr.valid && wr_high == 1'(h)),
+          .i_row_wr_c_tile(i_crow_wr.c_tile),
+          .i_row_wr_row   (i_crow_wr.row),
+          .i_row_wr_data  (i_crow_wr.data[COLS*WORD_W-1:0]),
+          .i_row_rd       (i_crow_rd.valid && rd_high == 1'(h)),
+          .i_row_rd_c_tile(i_crow_rd.c_tile),
+          .i_row_rd_row   (i_crow_rd.row),
+          .o_row_rd_data  (half_rd_data[h]),
+          .o_fflags       (half_fflags[h])
+      );
+    end else begin : g_empty
+      assign half_rd_data[h] = '0;
+      assign half_fflags[h]  = '0;
     end
   end
 
-  assign o_fflags_set = (beat2_r.valid && beat2_r.upper) ? (lower_fflags_r | lane_fflags_any) : '0;
+  // FLAGS
+  // The even rows' flags wait one cycle for the odd rows, and the op raises them once.
+  fflags_t lane_fflags_any;
+  fflags_t even_fflags_r;
 
-  // ACCUMULATOR TILES
-  for (genvar t = 0; t < N_C_TILES; t++) begin : g_tile
-    mxu_res_ctile #(
-        .ROWS(ROWS),
-        .COLS(COLS)
-    ) u_ctile (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_zero         (i_czero.valid && i_czero.c_tile == C_TILE_W'(t)),
-        .i_row_wr       (i_crow_wr.valid && i_crow_wr.c_tile == C_TILE_W'(t)),
-        .i_row_wr_row   (i_crow_wr.row),
-        .i_row_wr_data  (i_crow_wr.data[COLS*WORD_W-1:0]),
-        .i_beat_wr      (beat2_r.valid && beat2_r.c_tile == C_TILE_W'(t)),
-        .i_beat_wr_upper(beat2_r.upper),
-        .i_beat_wr_data (lane_result),
-        .o_words        (tiles[t])
-    );
+  assign lane_fflags_any = half_fflags[0] | half_fflags[1];
+
+  always_ff @(posedge i_clk) begin
+    if (beat2_r.valid && !beat2_r.odd) begin
+      even_fflags_r <= lane_fflags_any;
+    end
   end
+
+  assign o_fflags_set = (beat2_r.valid && beat2_r.odd) ? (even_fflags_r | lane_fflags_any) : '0;
 
   // ROW READ PORT
   always_ff @(posedge i_clk) begin
@@ -194,34 +173,53 @@ module mxu_res
   always_ff @(posedge i_clk) begin
     if (i_crow_rd.valid) begin
       o_crow_rd_data.row  <= i_crow_rd.row;
-      o_crow_rd_data.data <= ROW_W'(tiles[i_crow_rd.c_tile][i_crow_rd.row]);
+      o_crow_rd_data.data <= ROW_W'(half_rd_data[rd_high]);
     end
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_drain_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_drain.valid |-> !upper_valid_r && !beat1_r.valid);
+  logic wr_draining;
+  logic zero_draining;
 
-  for (genvar r = 0; r < HALF; r++) begin : g_fmt_check
+  // The drained tile is busy from beat 0 to the odd-row write-back
+  assign wr_draining = (i_drain.valid && i_drain.c_tile == i_crow_wr.c_tile)
+      || (beat1_r.valid && beat1_r.c_tile == i_crow_wr.c_tile)
+      || (beat2_r.valid && beat2_r.c_tile == i_crow_wr.c_tile);
+  assign zero_draining = (i_drain.valid && i_drain.c_tile == i_czero.c_tile)
+      || (beat1_r.valid && beat1_r.c_tile == i_czero.c_tile)
+      || (beat2_r.valid && beat2_r.c_tile == i_czero.c_tile);
+
+  a_drain_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain.valid |-> !beat1_r.valid);
+
+  a_beat_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat2_r.valid && !beat2_r.odd |-> beat1_r.valid && beat1_r.odd
+      && beat1_r.c_tile == beat2_r.c_tile);
+
+  for (genvar p = 0; p < PAIRS; p++) begin : g_fmt_check
     a_fmt_copy :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_drain.valid |-> lane_fmt[r] == i_drain.fmt);
+        i_drain.valid |-> lane_fmt[p] == i_drain.fmt);
 
     a_fmt_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) upper_valid_r |-> $stable(
-        lane_fmt[r]
-    ));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) odd_beat |-> $stable(lane_fmt[p]));
   end
 
-  a_lane_timing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lane_valid == {(HALF * COLS) {beat2_r.valid}});
+  a_no_write_while_draining :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_crow_wr.valid |-> !wr_draining);
+
+  a_no_zero_while_draining :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_czero.valid |-> !zero_draining);
 
   a_read_row_in_tile :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_crow_rd.valid |-> 32'(i_crow_rd.row) < ROWS);
+
+  a_write_row_in_tile :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_crow_wr.valid |-> 32'(i_crow_wr.row) < ROWS);
 
   a_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
@@ -230,7 +228,7 @@ module mxu_res
 
   a_fflags_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_fflags_set != '0 |-> beat2_r.valid && beat2_r.upper);
+      o_fflags_set != '0 |-> beat2_r.valid && beat2_r.odd);
 `endif
 
 endmodule

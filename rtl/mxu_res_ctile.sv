@@ -1,13 +1,13 @@
-// One accumulator tile in flops with zero, load-row and drain write ports.
+// Row pairs of one accumulator tile in flops with zero, load-row and drain write ports.
 module mxu_res_ctile
   import mxu_pkg::*;
 #(
     // The sizes shadow the package defaults so that reduced arrays can be built
     /* verilator lint_off VARHIDDEN */
-    parameter  int ROWS = mxu_pkg::ROWS,
-    parameter  int COLS = mxu_pkg::COLS,
+    parameter  int COLS      = mxu_pkg::COLS,
     /* verilator lint_on VARHIDDEN */
-    localparam int HALF = ROWS / 2
+    parameter  int PAIRS     = mxu_pkg::ROWS / 2,
+    localparam int HELD_ROWS = 2 * PAIRS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -16,27 +16,28 @@ module mxu_res_ctile
     input logic i_zero,
 
     // LOAD ROW WRITE
+    // The row counts from the first row held here.
     input logic                            i_row_wr,
     input row_idx_t                        i_row_wr_row,
     input logic     [COLS-1:0][WORD_W-1:0] i_row_wr_data,
 
-    // DRAIN WRITE, ONE BEAT OF HALF THE ROWS
-    input logic                                  i_beat_wr,
-    input logic                                  i_beat_wr_upper,
-    input logic [HALF-1:0][COLS-1:0][WORD_W-1:0] i_beat_wr_data,
+    // DRAIN WRITE, THE EVEN OR THE ODD ROW OF EVERY PAIR
+    input logic                                   i_beat_wr,
+    input logic                                   i_beat_wr_odd,
+    input logic [PAIRS-1:0][COLS-1:0][WORD_W-1:0] i_beat_wr_data,
 
-    output logic [ROWS-1:0][COLS-1:0][WORD_W-1:0] o_words
+    output logic [HELD_ROWS-1:0][COLS-1:0][WORD_W-1:0] o_words
 );
 
-  logic [ROWS-1:0][COLS-1:0][WORD_W-1:0] words_r;
+  logic [HELD_ROWS-1:0][COLS-1:0][WORD_W-1:0] words_r;
 
   // Tile data has no reset, its contents are undefined after reset
   always_ff @(posedge i_clk) begin
-    for (int r = 0; r < ROWS; r++) begin
+    for (int r = 0; r < HELD_ROWS; r++) begin
       if (i_zero) begin
         words_r[r] <= '0;
-      end else if (i_beat_wr && i_beat_wr_upper == (r >= HALF)) begin
-        words_r[r] <= i_beat_wr_data[r%HALF];
+      end else if (i_beat_wr && i_beat_wr_odd == r[0]) begin
+        words_r[r] <= i_beat_wr_data[r/2];
       end else if (i_row_wr && i_row_wr_row == ROW_IDX_W'(r)) begin
         words_r[r] <= i_row_wr_data;
       end
@@ -50,8 +51,9 @@ module mxu_res_ctile
   a_one_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_zero, i_beat_wr, i_row_wr}));
 
-  a_row_in_tile :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_wr |-> 32'(i_row_wr_row) < ROWS);
+  a_row_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_row_wr |-> 32'(i_row_wr_row) < HELD_ROWS);
 `endif
 
 endmodule
