@@ -5,12 +5,15 @@ module tb_res #(
 );
   import mxu_pkg::*;
 
-  localparam int HALF = ROWS / 2;
+  localparam int PAIRS = ROWS / 2;
   localparam int PERIOD = 16;  // drain spacing of back-to-back MMAs
   localparam int TIMEOUT = 200_000;
   localparam int RANDOM_CYCLES = 3000;
   localparam int FP_DRAINS = 48;
   localparam int MAX_REPORTS = 10;
+  localparam c_tile_t FIRST_TILE = 2'd1;  // directed drains
+  localparam c_tile_t SECOND_TILE = 2'd2;
+  localparam c_tile_t SPARE_TILE = 2'd3;
 
   typedef logic [WORD_W-1:0] word_t;
 
@@ -36,16 +39,16 @@ module tb_res #(
     fflags_t fflags;
   } drain_plan_t;
 
-  logic                               clk;
-  logic                               rst_n;
-  arr_ctl_t                           arr_ctl;
-  drain_t                             drain;
-  pe_out_t       [ROWS-1:0][COLS-1:0] pe;
-  czero_t                             czero;
-  crow_rd_t                           crow_rd;
-  crow_rd_data_t                      crow_rd_data;
-  crow_wr_t                           crow_wr;
-  fflags_t                            fflags_set;
+  logic                                clk;
+  logic                                rst_n;
+  arr_ctl_t                            arr_ctl;
+  drain_t                              drain;
+  pe_out_t       [PAIRS-1:0][COLS-1:0] drain_bus;
+  czero_t                              czero;
+  crow_rd_t                            crow_rd;
+  crow_rd_data_t                       crow_rd_data;
+  crow_wr_t                            crow_wr;
+  fflags_t                             fflags_set;
 
   mxu_res #(
       .ROWS(ROWS),
@@ -55,7 +58,7 @@ module tb_res #(
       .i_rst_n       (rst_n),
       .i_arr_ctl     (arr_ctl),
       .i_drain       (drain),
-      .i_pe          (pe),
+      .i_drain_bus   (drain_bus),
       .i_czero       (czero),
       .i_crow_rd     (crow_rd),
       .o_crow_rd_data(crow_rd_data),
@@ -83,12 +86,20 @@ module tb_res #(
   row_idx_t exp_row;
   bit exp_check;
   bit exp_lenient;
+  bit exp_sweep;
   word_t exp_old[COLS];
   word_t exp_new[COLS];
 
   fflags_t fflags_seen;
   bit chain_plans;  // plan the next prepared drain as each one starts
   bit force_access;  // read and write in this cycle
+  bit directed_chain;  // plan the second directed drain as the first one starts
+  bit beat_writes;  // a load write to another tile in each beat
+  bit force_read;  // read force_read_tile, force_read_row
+  c_tile_t force_read_tile;
+  row_idx_t force_read_row;
+  bit force_zero;  // clear force_zero_tile
+  c_tile_t force_zero_tile;
   bit visible;  // a drained tile became visible this cycle
   c_tile_t visible_tile;
   int cycle;
@@ -98,7 +109,9 @@ module tb_res #(
   int fp_drains;
   int reads_checked;
   int cover_rd_wr_same_cycle;
-  int cover_wr_drain_tile;
+  int cover_wr_before_drain;
+  int cover_wr_beat[2];
+  int sweep_reads;
   int cover_read_at_visible;
   int cover_lenient_reads;
 
@@ -193,8 +206,29 @@ module tb_res #(
     end
   endfunction
 
+  // An INT drain whose words carry their tile, row and column, so that a swap of even
+  // and odd rows, of pairs or of halves changes the result.
+  function automatic void plan_directed(input int at, input c_tile_t tile, input fmt_e fmt);
+    plan.active = 1'b1;
+    plan.cycle = at;
+    plan.prepared = 1'b1;
+    plan.tile = tile;
+    plan.fmt = fmt;
+    plan.fflags = '0;
+    for (int r = 0; r < ROWS; r++) begin
+      for (int c = 0; c < COLS; c++) begin
+        plan.pe[r][c].sum = {44'(r + 1) << 4, 8'(r), 8'(c), 8'(tile), 8'h11};
+        plan.pe[r][c].carry = {44'hF_FFFF_FFFF, 8'(c), 8'(3 * r + 1), 8'h00, 8'h20};
+        plan.pe[r][c].side = fp_side_t'($urandom);
+        plan.c[r][c] = {8'hC0 | 8'(tile), 8'(r), 8'(c), 8'(r * COLS + c)};
+      end
+    end
+  endfunction
+
+  // The scoreboard lands no write to a drained tile from its drain cycle to the odd-row
+  // write-back.
   function automatic bit write_blocked(input c_tile_t tile);
-    return flight.active && flight.tile == tile && cycle > flight.cycle
+    return flight.active && flight.tile == tile && cycle >= flight.cycle
         && cycle <= flight.cycle + 3;
   endfunction
 
@@ -204,6 +238,7 @@ module tb_res #(
       fail($sformatf("read valid %b, expected %b", crow_rd_data.valid, exp_valid));
     end else if (exp_valid) begin
       reads_checked++;
+      if (exp_sweep && exp_check && !exp_lenient) sweep_reads++;
       if (crow_rd_data.store !== exp_store || crow_rd_data.row !== exp_row) begin
         fail("read store or row differs");
       end
@@ -241,8 +276,8 @@ module tb_res #(
     czero = '0;
     crow_rd = '0;
     crow_wr = '0;
-    for (int r = 0; r < ROWS; r++) begin
-      for (int c = 0; c < COLS; c++) pe[r][c] = random_pe();
+    for (int p = 0; p < PAIRS; p++) begin
+      for (int c = 0; c < COLS; c++) drain_bus[p][c] = random_pe();
     end
   endtask
 
@@ -276,7 +311,6 @@ module tb_res #(
       for (int r = 0; r < ROWS; r++) begin
         flight.known[r] = known[flight.tile][r];
         for (int c = 0; c < COLS; c++) begin
-          pe[r][c] = flight.pe[r][c];
           if (flight.prepared && model[flight.tile][r][c] !== flight.c[r][c]) begin
             fail("bench error, prepared C was overwritten");
           end
@@ -290,6 +324,22 @@ module tb_res #(
       if (flight.fmt inside {FMT_E4M3, FMT_E5M2}) fp_drains++;
       plan.active = 1'b0;
       if (chain_plans) plan_drain(cycle + PERIOD, 1'b1, fp_allowed);
+      if (directed_chain) begin
+        plan_directed(cycle + PERIOD, SECOND_TILE, FMT_INT4);
+        directed_chain = 1'b0;
+      end
+    end
+
+    // Drain bus, the even row of each pair in the drain cycle and the odd row next
+    if (drain_now) begin
+      for (int p = 0; p < PAIRS; p++) begin
+        for (int c = 0; c < COLS; c++) drain_bus[p][c] = flight.pe[2*p][c];
+      end
+    end
+    if (flight.active && cycle == flight.cycle + 1) begin
+      for (int p = 0; p < PAIRS; p++) begin
+        for (int c = 0; c < COLS; c++) drain_bus[p][c] = flight.pe[2*p+1][c];
+      end
     end
 
     // Array steps of the planned op, the last one in the cycle before its drain. In
@@ -317,23 +367,42 @@ module tb_res #(
     end else if (force_access || (random_traffic && $urandom_range(0, 1) == 1)) begin
       wr_on   = 1'b1;
       wr_tile = c_tile_t'($urandom_range(0, N_C_TILES - 1));
-      if (drain_now && $urandom_range(0, 1) == 1) wr_tile = flight.tile;
+      // A write in the cycle before a drain must reach the drained rows
+      if (plan.active && !plan.prepared && cycle == plan.cycle - 1) begin
+        if ($urandom_range(0, 1) == 1) wr_tile = plan.tile;
+      end
       wr_row = row_idx_t'($urandom_range(0, ROWS - 1));
       for (int c = 0; c < COLS; c++) wr_data[c] = $urandom;
       if (write_blocked(wr_tile)) wr_on = 1'b0;
+    end else if (beat_writes && flight.active && flight.tile != SPARE_TILE
+        && cycle >= flight.cycle && cycle <= flight.cycle + 1) begin
+      // The row of the beat, in the spare tile
+      wr_on   = 1'b1;
+      wr_tile = SPARE_TILE;
+      wr_row  = row_idx_t'(2 * $urandom_range(0, PAIRS - 1) + cycle - flight.cycle);
+      for (int c = 0; c < COLS; c++) wr_data[c] = $urandom;
     end
     if (wr_on) begin
       crow_wr.valid = 1'b1;
       crow_wr.c_tile = wr_tile;
       crow_wr.row = wr_row;
       for (int c = 0; c < COLS; c++) crow_wr.data[WORD_W*c+:WORD_W] = wr_data[c];
-      if (drain_now && wr_tile == flight.tile) cover_wr_drain_tile++;
+      if (plan.active && cycle == plan.cycle - 1 && wr_tile == plan.tile) cover_wr_before_drain++;
+      if (flight.active && cycle >= flight.cycle && cycle <= flight.cycle + 1
+          && wr_tile != flight.tile) begin
+        cover_wr_beat[cycle-flight.cycle]++;
+      end
     end
 
     // Whole-tile clear on another tile
     zero_on   = 1'b0;
     zero_tile = c_tile_t'($urandom_range(0, N_C_TILES - 1));
-    if (random_traffic && $urandom_range(
+    if (force_zero) begin
+      zero_on = 1'b1;
+      zero_tile = force_zero_tile;
+      czero.valid = 1'b1;
+      czero.c_tile = zero_tile;
+    end else if (random_traffic && $urandom_range(
             0, 19
         ) == 0 && !(wr_on && wr_tile == zero_tile) && !write_blocked(
             zero_tile
@@ -345,7 +414,13 @@ module tb_res #(
 
     // Row read, forced onto the last row of a drained tile when it becomes visible
     exp_valid = 1'b0;
-    if (visible) begin
+    exp_sweep = 1'b0;
+    if (force_read) begin
+      crow_rd.valid = 1'b1;
+      crow_rd.c_tile = force_read_tile;
+      crow_rd.row = force_read_row;
+      exp_sweep = 1'b1;
+    end else if (visible) begin
       crow_rd.valid = 1'b1;
       crow_rd.c_tile = visible_tile;
       crow_rd.row = row_idx_t'(ROWS - 1);
@@ -417,6 +492,7 @@ module tb_res #(
   initial begin
     string dir;
     int next_drain;
+    int beat_writes_before[2];
     if (!$value$plusargs("cases=%s", dir)) dir = "dv/tests/cases";
     read_cases({dir, "/res_lane_directed.txt"});
     read_cases({dir, "/res_lane_random.txt"});
@@ -429,6 +505,11 @@ module tb_res #(
     plan.active = 1'b0;
     chain_plans = 1'b0;
     force_access = 1'b0;
+    directed_chain = 1'b0;
+    beat_writes = 1'b0;
+    force_read = 1'b0;
+    force_zero = 1'b0;
+    sweep_reads = 0;
     rst_n = 1'b0;
     drive_idle();
     repeat (3) @(negedge clk);
@@ -465,12 +546,56 @@ module tb_res #(
     plan.active = 1'b0;
     while (flight.active) step(1'b0, 1'b1);
 
+    // Two coded drains 16 cycles apart into two tiles, with a load write into another
+    // tile in every beat. The second drain's C rows are loaded during the first one's beats.
+    force_zero = 1'b1;
+    force_zero_tile = 2'd0;
+    step(1'b0, 1'b0);
+    force_zero_tile = SPARE_TILE;
+    step(1'b0, 1'b0);
+    force_zero = 1'b0;
+    beat_writes_before = cover_wr_beat;
+    plan_directed(cycle + PERIOD + 1, FIRST_TILE, FMT_INT8);
+    directed_chain = 1'b1;
+    beat_writes = 1'b1;
+    while (plan.active || directed_chain) step(1'b0, 1'b0);
+    while (flight.active) step(1'b0, 1'b0);
+    beat_writes = 1'b0;
+    for (int b = 0; b < 2; b++) begin
+      if (cover_wr_beat[b] - beat_writes_before[b] != 2) begin
+        fail($sformatf(
+             "%0d load writes in beat %0d of the directed drains, expected 2",
+             cover_wr_beat[b] - beat_writes_before[b],
+             b
+             ));
+      end
+    end
+
+    // Every row of every tile, through both halves
+    force_read = 1'b1;
+    for (int t = 0; t < N_C_TILES; t++) begin
+      for (int r = 0; r < ROWS; r++) begin
+        force_read_tile = c_tile_t'(t);
+        force_read_row  = row_idx_t'(r);
+        step(1'b0, 1'b0);
+      end
+    end
+    force_read = 1'b0;
+    step(1'b0, 1'b0);
+    if (sweep_reads != N_C_TILES * ROWS) begin
+      fail($sformatf(
+           "%0d rows checked in the read sweep, expected %0d", sweep_reads, N_C_TILES * ROWS));
+    end
+
     $display("drains %0d (FP %0d), reads checked %0d", drains, fp_drains, reads_checked);
-    $display("load write with read of another tile %0d, load write into draining tile %0d",
-             cover_rd_wr_same_cycle, cover_wr_drain_tile);
+    $display(
+        "load write with read of another tile %0d, load write into a tile before its drain %0d",
+        cover_rd_wr_same_cycle, cover_wr_before_drain);
+    $display("load writes into another tile in beat 0 %0d, in beat 1 %0d", cover_wr_beat[0],
+             cover_wr_beat[1]);
     $display("reads at t+22 %0d, reads during write-back %0d", cover_read_at_visible,
              cover_lenient_reads);
-    if (cover_rd_wr_same_cycle == 0 || cover_wr_drain_tile == 0 || fp_drains == 0
+    if (cover_rd_wr_same_cycle == 0 || cover_wr_before_drain == 0 || fp_drains == 0
         || cover_lenient_reads == 0 || cover_read_at_visible == 0) begin
       $display("RESULT: FAIL tb_res a cover point was never hit");
       $fatal(1);
