@@ -22,8 +22,8 @@ Block diagram
    LSU port <---> mxu_ldst (address generation, 32 tags, contexts, faults, store buffer) <-> mxu_csr
                    | load rows      ^ store columns     ^ C rows (store), C load rows
                    v                |                   |
-                mxu_trf (8 input tiles, 16 skewed banks) +--> mxu_res (C tiles, CPA, FP32 round, flags)
-                   | A and B K-slices (2 x 16 x 4 B)             ^ 256 carry-save pairs and FP side data
+                mxu_trf (8 input tiles, 16 skewed banks) +--> mxu_res (2 halves: C rows, CPA, FP32 round)
+                   | A and B K-slices (2 x 16 x 4 B)             ^ 8 x 16 drain buses, two beats
                    v                                             |
                 mxu_unpk (decode, Booth encoding, broadcast) --> mxu_arr (16x16 PEs, each with mxu_fpal)
 
@@ -49,13 +49,14 @@ Units
        broadcast registers
    * - mxu_arr
      - 16x16 PEs, each with the Booth partial products of every K pair of a step in one
-       carry-save tree with its accumulator
+       carry-save tree with its accumulator, and the drain register and bus of every row pair
+       and column
    * - mxu_fpal
      - one per PE: lane placement into the exact FP window, exponent maximum, special-value
        sticky bits
    * - mxu_res
-     - drain capture, the single carry-propagate add with C, FP32 normalize and round, flags,
-       the four C tiles
+     - two halves of result lanes, each with the C rows that its lanes write: the single
+       carry-propagate add with C, FP32 normalize and round, flags
    * - mxu_csr
      - CFG, FFLAGS, RESTART, FAULT_INFO, STATUS and ID
 
@@ -83,21 +84,24 @@ format uses the same slots.
    * - t+2 .. t+17
      - mxu_arr performs step s, and the accumulators load at the end of the cycle
    * - t+18
-     - mxu_seq drives ``drain``. Rows 0..7 enter the result lanes straight from the accumulators
-       and the C tile, and mxu_res holds rows 8..15 for one cycle
+     - beat 0. mxu_seq drives ``drain``. The even row 2p of every row pair p leaves on the pair's
+       drain bus straight from its accumulator, and the odd row 2p+1 is copied into the pair's
+       drain register. mxu_res reads C row 2p
+   * - t+19
+     - beat 1. The odd rows leave from the drain registers, and mxu_res reads C row 2p+1
    * - t+18 .. t+20
-     - rows 0..7: C placement and the single carry-propagate add, FP normalize and round,
+     - even rows: C placement and the single carry-propagate add, FP normalize and round,
        write-back at the end of t+20
    * - t+19 .. t+21
-     - rows 8..15 through the same lanes, write-back at the end of t+21
+     - odd rows through the same lanes, write-back at the end of t+21
    * - t+22
      - every row of C and the flags are visible to a STORE, READC or CSRR
 
-The next array op can issue at t+16, so its step 0 runs in t+18 while mxu_res captures the
-previous result. The accumulator register therefore still holds the old result during t+18 and
-needs no shadow copy. Issue to the last readable C row is 22 cycles in every format, which is the
-ceiling, so no stage may be added to this path. A unit that misses timing retimes within its own
-slots.
+The next array op can issue at t+16, so its step 0 runs in t+18, the cycle of beat 0, and its
+accumulators load at the end of t+18. The even row can leave straight from its accumulator in
+t+18, and only the odd row needs a copy, which is taken in t+18 and sent in t+19. Issue to the
+last readable C row is 22 cycles in every format, which is the ceiling, so no stage may be added
+to this path. A unit that misses timing retimes within its own slots.
 
 A STORE of an input tile takes an array slot. It reads the A port in t..t+15 with
 ``arr_ctl.store`` set, and mxu_ldst takes each returned K-slice as one 32-bit column of the
@@ -117,14 +121,22 @@ A signal "in cycle x" is high during cycle x and is taken at the clock edge that
   ``pe_ctl`` carries the per-step valid, load and FP controls in one register copy per PE row,
   because a single flop cannot drive all 256 cells within the cycle.
 - mxu_res takes the format of a drained op from ``arr_ctl`` in its last step (t+17) into one
-  register per lane row, for the same reason. The copies hold through both beats.
-- ``pe`` (mxu_arr to mxu_res): the accumulator registers. In step 0 of an op with
-  ``chain_start`` the accumulator loads the step's products, otherwise it adds them.
-- ``drain`` (mxu_seq to mxu_res): in t+18 of every MMA that is not continued by a chained op.
-  mxu_res reads the C tile as it stands in t+18 (every write that landed by the end of t+17),
-  writes the result back by the end of t+21, and raises ``fflags_set`` for the op's FP flags no
-  later than t+21. Each result lane is three stages deep and serves rows r and r+8 in
-  consecutive cycles, so 8 x COLS lanes cover the tile.
+  register per row pair, for the same reason. The copies hold through both beats.
+- Accumulators (mxu_arr): in step 0 of an op with ``chain_start`` the accumulator loads the
+  step's products, otherwise it adds them.
+- ``drain`` (mxu_seq to mxu_arr and mxu_res): in t+18 of every MMA that is not continued by a
+  chained op. Two drains are always at least 16 cycles apart.
+- ``drain_bus`` (mxu_arr to mxu_res): one bus per row pair p and column, ROWS/2 x COLS in all,
+  each a ``pe_out_t`` of 163 bits (76-bit sum, 76-bit carry, 11 bits of FP side data). In t+18
+  (beat 0) it carries row 2p from its accumulator, and in t+19 (beat 1) the copy of row 2p+1
+  that the drain register took at the end of t+18. In every other cycle it carries row 2p, and
+  mxu_res ignores it.
+- mxu_res reads C row 2p of the drained tile in t+18 (every write that landed by the end of
+  t+17) and C row 2p+1 in t+19. The later read sees the same C, because no write to that tile
+  lands between the op's t+18 and its t+21. Even rows are written back by the end of t+20, odd
+  rows by the end of t+21, and ``fflags_set`` carries the op's FP flags no later than t+21.
+  Each result lane is three stages deep and takes beat 0 and beat 1 of its bus in consecutive
+  cycles, so ROWS/2 x COLS lanes (128 at full size) cover the tile.
 - ``crow_rd`` (mxu_seq to mxu_res): a row read in cycle x sees every write that landed by the end
   of x-1. ``crow_rd_data`` is registered and comes out in x+1.
 - ``czero`` in cycle x clears the tile at the end of x. ``crow_wr`` in cycle x writes the row at
@@ -142,6 +154,27 @@ A signal "in cycle x" is high during cycle x and is taken at the clock edge that
   cleared by the trap pulse.
 - ``csr_cmd`` (mxu_seq to mxu_csr): in the issue cycle. A CSRW takes effect at the end of that
   cycle. CSRR data is registered and comes out in t+1.
+
+Drain and result halves
+-----------------------
+
+The two rows of each row pair (2p, 2p+1) share one drain bus per column, so ROWS/2 buses run
+along every column (8 at full size). The carry-save pair and side data of the odd row load the
+pair's drain register at the end of t+18, and a beat flag of the pair, which is reset, switches
+the bus multiplexer to the register for t+19.
+
+The drain register and the multiplexer sit in mxu_arr beside the pair, not in mxu_pe. The cell
+then stays one macro for all 256 places, and no even-row cell carries an unused register. The
+register takes its clock from ``mxu_clkgate`` with ``drain`` as the enable, so it loads only in
+beat 0 and holds in every other cycle. It holds data only and is not reset.
+
+mxu_res holds its lanes in two halves (``mxu_res_half``, two instances) at opposite edges of the
+array. A half holds the lanes of its row pairs and, for all four C tiles, the C rows that those
+pairs write. The halves are split over row pairs: with P = ROWS/2 pairs, pairs 0 .. P/2-1 (rows 0
+to 7 at full size) are in one half and the rest in the other. At P = 1, the 2x2 proof build, one
+half is empty. Row reads for STORE and READC, ZERO and load row writes reach both halves. The
+result stage keeps no register for beat 1, because the drain registers on the array side take
+that place.
 
 Arithmetic
 ----------
@@ -244,8 +277,11 @@ Storage and reset
   row r of every input tile, at address (tile, row). A row write and a K-slice read of all rows
   each touch every bank once, through a rotator. Each bank is a 1R1W RAM of 128 x 32 bits, kept
   twice (one copy per read port, both written by loads).
-- mxu_res keeps the four C tiles in flops, with the drain and zero ports, a row read port and a
-  separate row write port for load data.
+- mxu_res keeps the four C tiles in flops, split by row over its two halves, with the drain and
+  zero ports, a row read port and a separate row write port for load data.
 - The store buffer in mxu_ldst holds 16 rows of 64 bytes, written by row (C) or by 32-bit column
   (input tiles) and read by row.
 - Reset clears control state only. Tile contents are undefined after reset.
+- A reset in either beat of a drain clears the beat flags and the valid bits of the result lanes,
+  so the cut drain sends no further beat and sets no flag after the reset.
+
