@@ -285,3 +285,128 @@ Storage and reset
 - A reset in either beat of a drain clears the beat flags and the valid bits of the result lanes,
   so the cut drain sends no further beat and sets no flag after the reset.
 
+Floorplan
+---------
+
+The drain sets the wiring of the array. At full size the array is 16 x 16 placed copies of the
+mxu_pe abstract, with one result half at each of the two edges that the columns run to. A leaf
+(mxu_pe or mxu_res_lane) routes no signal above M4, so the parent has M5 and M7 (vertical) and M6
+(horizontal) over the leaves. The drain buses and the B broadcast run along the columns on M5 and
+M7, and the A broadcast and the row controls run along the rows on M6. The drain registers, the
+bus multiplexers and the repeaters are placed in a channel beside each pair, because the leaf is
+a hard macro. One pair and column needs 163 flops and 163 multiplexers, about 69 um² of cells,
+which is a channel about 2 um tall at 60% density.
+
+Tracks
+~~~~~~
+
+We count one column at an array edge, where it carries the buses of the four pairs of its half
+and the B broadcast, which runs the full height of the column.
+
+- The pitch comes from the last mxu_pe layout (864.6 um² of cells). The flow sizes the leaf core
+  at the 40% utilization of the layout configuration, and we assume the default square core and
+  1 um core margin. The parent keeps a 2 um halo around each macro.
+- The stock ASAP7 flow routes M2 to M7 and derates every layer to 75% of its tracks. The pitches
+  are those of the platform technology LEF.
+- The power stripes of the parent grid are taken off as they stand, over the whole array: pairs of
+  0.12 um M5 stripes every 2.16 um, and pairs of 0.288 um M6 and M7 stripes every 4.32 um. A
+  pair blocks its own span and the 72 nm wide-metal spacing on each side, which is 10 M5 tracks or
+  13 M6 or M7 tracks. We take the stripes off after the derating, which is the worse order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Arithmetic
+     - Value
+   * - PE core
+     - 864.6 um² / 0.40, square
+     - 46.5 um side
+   * - PE pitch (columns and rows)
+     - 46.5 um + 2 x 1 um margin + 2 x 2 um halo
+     - 52.5 um
+   * - drain wires per column and edge
+     - 4 buses x 163 bits
+     - 652
+   * - B broadcast per column
+     - 4 lanes x 28 bits (``b_lane_t``)
+     - 112
+   * - vertical wires per column and edge
+     - 652 + 112
+     - 764
+   * - usable M5 tracks per column
+     - 52.5 um / 48 nm = 1,094, x 0.75 = 820, less 52.5 / 2.16 x 10 = 243
+     - 577
+   * - usable M7 tracks per column
+     - 52.5 um / 64 nm = 820, x 0.75 = 615, less 52.5 / 4.32 x 13 = 158
+     - 457
+   * - vertical share
+     - 764 / (577 + 457), of which the drain 63% and B 11%
+     - 74%
+   * - horizontal wires per row
+     - 4 lanes x 36 bits (``a_lane_t``) + 3 (``pe_ctl_t``)
+     - 147
+   * - usable M6 tracks per row
+     - 52.5 um / 64 nm = 820, x 0.75 = 615, less 158
+     - 457
+   * - horizontal share
+     - 147 / 457
+     - 32%
+
+The count fits. The drain and the B broadcast take about three quarters of the usable vertical
+tracks, which leaves about 270 tracks per column for the clock tree, the supply vias and the
+wiring of the drain registers. The margin depends on the leaf footprint. A leaf packed at 70%
+has a 41.1 um pitch, and the same wires would then take 94% of the usable tracks, which is too
+much. The leaf therefore keeps its 40% utilization. Should the leaf have to shrink, the drain
+would carry the pair in a narrower redundant form, the sum with one carry per 4-bit block (106
+bits with the side data, 66% of the tracks at 70%), in the same two beats.
+
+Far pair
+~~~~~~~~
+
+The far pair of a half is about 8 pitches (420 um) from its edge. Its path into mxu_res has the
+input budget of a unit port, 20% of the 2.5 ns cycle (500 ps), which must cover the clock to
+output of the accumulator flop or drain register, the bus multiplexer and the wire.
+
+The technology LEF gives pitches but no resistance or capacitance, so we take the per-layer
+figures that the flow uses for its parasitic estimates (the platform's layer RC table) and the
+slow-corner RVT library. We assume a BUFx4 repeater at a 40 ps input slew, with its delay taken
+as linear in load (slope Rd, intercept t0, mean of rise and fall). A segment of length L then
+takes the Elmore delay t0 + Rd (cL + Cin) + 0.38 rcL² + 0.69 rL Cin, and the best L gives the
+delay per mm. Vias, coupling and detours are left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Arithmetic
+     - Value
+   * - M5 wire
+     - layer RC table
+     - 19.3 Ω/um, 0.172 fF/um
+   * - M7 wire
+     - layer RC table
+     - 12.5 Ω/um, 0.147 fF/um
+   * - BUFx4 repeater
+     - slow-corner library, 40 ps input slew
+     - Rd 1.42 kΩ, t0 49 ps, Cin 0.51 fF
+   * - buffered M5
+     - 150 ps per 200 um segment
+     - 0.75 ns/mm
+   * - buffered M7
+     - 157 ps per 270 um segment
+     - 0.59 ns/mm
+   * - far-pair wire on M5
+     - 0.42 mm x 0.75 ns/mm
+     - 315 ps
+   * - source
+     - 101 ps clock to output (DFFHQNx1) + 54 ps multiplexer (AO22x1)
+     - 155 ps
+   * - path to the mxu_res port
+     - 155 + 315 ps, against 500 ps
+     - 470 ps
+
+The far pair fits on M5 with about 30 ps to spare, and on M7 (about 400 ps) with about 100 ps.
+The M5 margin is thin. A leaf at 30% utilization (59.7 um pitch) would take the M5 path to about
+515 ps. No run checks these figures yet, because ``make synth`` has no wires and the 4x4 layout
+has one pair per half, next to its edge.
