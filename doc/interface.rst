@@ -370,3 +370,72 @@ Latency and throughput
      - 8 micro-ops
    * - outstanding LSU requests
      - 32
+
+Port timing
+-----------
+
+Every input and output delay is given against a virtual clock, ``port_clock``, with the 2.5 ns
+period of ``i_clk``. Its source latency stands for the clock insertion delay of the core flops that
+launch the inputs and capture the outputs, which sit on the same balanced tree as the MXU. Before
+clock tree synthesis the latency is a budget of 100 ps, and ``i_clk`` carries the same ideal
+latency. After clock tree synthesis a unit laid out alone takes its own measured mean insertion
+delay, the mean clock arrival at its register and macro clock pins at the slow corner. A source
+latency is used because the flow keeps it when it propagates the clocks, where a plain latency on
+a virtual clock would be dropped. No delay is given against a pin inside a unit.
+
+An input delay is the time after the port clock edge at which the input settles at the latest
+(maximum) and changes at the earliest (minimum). The maximum output delay is the time that the
+receiver needs after the port, so the output must settle that long before the next edge. The
+minimum output delay of 0 ps means that an output must not change before the port clock edge. The
+25 ps minimum input delay is the fast-corner clock to output of a neighbouring flop. Every input is
+driven by a BUFx2 cell, and every output drives 3.9 fF, about four buffer inputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Dir
+     - Maximum delay
+     - Minimum delay
+     - Reason for the maximum
+   * - ``i_uop_valid``, ``i_uop``, ``i_flush``
+     - in
+     - 30% (750 ps)
+     - 25 ps
+     - driven from the core's commit flops across its wiring
+   * - ``o_uop_ready``
+     - out
+     - 50% (1,250 ps)
+     - 0 ps
+     - the core folds it into its issue select in the same cycle
+   * - ``o_issued_valid``, ``o_issued_id``, ``o_done_valid``, ``o_done``, ``o_trap_valid``,
+       ``o_trap_id``, ``o_result_valid``, ``o_result``, ``o_idle``
+     - out
+     - 30% (750 ps)
+     - 0 ps
+     - into core flops after a long route
+   * - ``o_mem_req_valid``, ``o_mem_req``
+     - out
+     - 40% (1,000 ps)
+     - 0 ps
+     - the LSU arbitrates the request before its queue flops
+   * - ``i_mem_req_ready``
+     - in
+     - 50% (1,250 ps)
+     - 25 ps
+     - the LSU decides it from its queue state in the same cycle
+   * - ``i_mem_rsp_valid``, ``i_mem_rsp``, ``i_mem_idle``
+     - in
+     - 30% (750 ps)
+     - 25 ps
+     - from LSU flops through its data return multiplexer
+   * - ``i_rst_n``
+     - in
+     - 30% (750 ps)
+     - 25 ps
+     - from a synchronizer flop in the core, late at the block edge
+   * - every port of a unit laid out alone
+     - in, out
+     - 20% (500 ps)
+     - 25 ps in, 0 ps out
+     - a neighbouring unit's flop and a long route
