@@ -4,8 +4,12 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and the plan.
 Each worked concrete cases through it and reported the faults that they could show. The
 Abiul-MXU specification carries every fix below. A second reading of the plan found five more cases,
-listed after the first table. The last column names the test or run that covers each row. A test on
-the known-issues list of the README runs but does not yet pass.
+listed after the first table. The first layout runs then showed that the drain from the array to
+the result stage would not route and that the port delays broke hold at the LSU response register.
+The drain and the port timing were changed, and the change was reviewed once more by a reviewer
+with only the requirements and the plan. Its rows are in the third table. The last column names
+the test or run that covers each row. A test on the known-issues list of the README runs but does
+not yet pass.
 
 First review
 ------------
@@ -90,8 +94,8 @@ First review
      - high
      - The tile file uses 1R1W RAM wrappers mapped to fakeregfile macros. Layout runs unit by unit at
        4x4 (2x2 where needed), and synthesis keeps the PE and the FP lane hierarchical.
-     - ``make synth`` (cell count and slack in the README), and ``make pnr`` unit by unit at 4x4
-       with the result of each unit in the Layout section of the README
+     - ``make pnr`` (per-unit 4x4 layouts, the result of each unit in the Layout section of the
+       README) and ``make synth`` (cell count and slack in the README)
    * - DR-12
      - Proofs at K = 2 with one step an op run a schedule that the 16-step design never runs.
      - medium
@@ -150,3 +154,71 @@ Second review
      - Rows go out in increasing order and the LSU applies writes in request order, so the highest
        row wins.
      - ``store_overlap``
+
+Drain and port-timing review
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - DR-13
+     - Full-size floorplan. Every PE drives the result stage in t+18 with 163 bits, about 42,000
+       wires, so a column takes about 2,600 of them past the array edge. A leaf that routes up to
+       M6 leaves only M7, about 410 to 540 usable tracks a column. The full array cannot be
+       routed, and mxu_arr and mxu_res already overflow in global routing at 4x4.
+     - high
+     - The two rows of a pair share one bus per column, the even row in beat 0 from its
+       accumulator and the odd row in beat 1 from a drain register beside the pair in mxu_arr.
+       The result lanes sit in two halves at opposite edges, and the leaves route no signal above
+       M4.
+     - the wiring count in the Floorplan section of the specification; ``make pnr`` of mxu_arr and
+       mxu_res at 4x4; ``drain_reuse``, ``reset_beat0`` and ``reset_beat1``; the ``tb_arr`` and
+       ``tb_res`` directed drain cases; the drain register proofs of ``make formal``;
+       ``latency_22``, ``busy_97`` and ``b2b_same_c`` unchanged
+   * - DR-14
+     - Port timing at clock tree synthesis. The flow makes every clock propagated and drops a
+       plain latency on a virtual clock. Hold repair then buffers every input bit by about the
+       insertion delay (mxu_ldst stops at the buffer limit on its LSU response register), and
+       output hold and input setup read optimistic by the same amount. One latency for every
+       unit also times a unit with a short tree against a longer one.
+     - high
+     - Every port delay is given against a virtual port clock with a source latency, the 100 ps
+       budget before clock tree synthesis and the unit's own measured mean insertion delay after
+       it, set by a post-CTS hook before the repair. No delay refers to a pin inside a unit.
+     - ``make pnr`` of mxu_ldst, with its worst input and output paths and their port clock
+       latency in the report
+   * - DR-15
+     - Track budget. The first count of the fix took M9 as a routing layer. The stock ASAP7 flow
+       routes M2 to M7 at 75% of the tracks, so the 650 drain wires of a column at each edge had
+       only M7 and did not fit.
+     - medium
+     - The count takes the routed layers only, with the power stripes off, and the leaves stop at
+       M4 so that M5 and M7 carry the drain. If it did not fit, the drain would carry a narrower
+       redundant form in the same two beats, never in fewer.
+     - the wiring count in the Floorplan section of the specification, from the LEF pitches and
+       the mxu_pe layout footprint; ``make pnr`` of mxu_arr and mxu_res at 4x4
+   * - DR-16
+     - The 2x2 proof build has a single row pair. Halves split over rows would put its two rows
+       at opposite edges, on one shared bus.
+     - low
+     - The halves are split over row pairs, and with one pair one half is empty.
+     - ``make formal``, and the 2x2 and 4x4 builds of ``make lint`` and ``make elab``
+   * - DR-17
+     - A flush in t+15, the cycle that selects a chained MMA into the same C. If the selection
+       survives, the re-sent op runs twice. If the selection is cancelled but its chain bit
+       stays, the earlier op is never drained and its products are lost.
+     - high
+     - A flush cancels the selection made in its cycle (SR-4), and the chain bit and the drain
+       decision follow the selection that stands.
+     - ``flush_chain_int8`` and ``flush_chain_e4m3``
+
+Cases that held for the change: back-to-back MMAs on one C in INT chains, FP chains and format
+switches, step 0 of an op issued at t+16 running in beat 0, the drain register loaded again by the
+next drain 16 cycles later, the C read of the odd beat, READC, STORE and CSRR at t+22, and a reset
+in the middle of a drain.
