@@ -326,6 +326,26 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
        with its own LSU configuration, two seeds
      - reset under traffic with old responses still arriving, an op offered in the first cycle
        after reset
+   * - drain_reuse
+     - MMAs 16 cycles apart that each drain (FP, and INT into alternating C tiles), then every C
+       tile read back
+     - every drain register loaded again 16 cycles after its last use, both beats in their own
+       C rows (DR-13)
+   * - reset_beat0, reset_beat1
+     - reset asserted in beat 0 (t+18) or beat 1 (t+19) of a drain, then FFLAGS read, C reloaded
+       and an MMA run on it
+     - reset in the middle of a drain: no flag from the cut drain and a correct next drain
+       (DR-13)
+   * - flush_chain_int8, flush_chain_e4m3
+     - a flush in each cycle of a back-to-back pair of MMAs into one C, one run per cycle, in
+       INT8 (a chain) and in E4M3
+     - the second op runs once, whether the flush caught it or not, and the first op drains when
+       the chain is cut, by C and the issued reports (DR-17)
+
+The unit testbenches carry directed drain cases. ``tb_arr`` checks the bus of every pair and
+column against the model pair, row 2p in beat 0 and row 2p+1 in beat 1, with the next op's step 0
+in beat 0 and drains 16 cycles apart. ``tb_res`` drives both beats into both halves and checks C
+rows 2p and 2p+1 of every tile and the flags, with the odd row's C read in t+19.
 
 Cover points
 ~~~~~~~~~~~~
@@ -428,7 +448,9 @@ The last ``.ci/run`` (``make ci``) ran the 9 unit testbenches and the 49 top-lev
 list at their listed seeds, built with line and user coverage, eight at a time. Every run passed,
 and the known-issues list is empty. ``dv/scripts/cover_points.py`` read the 49 top-level data files
 and found 194 bins, of which 192 were hit and 2 are waived (E4M3 has no infinity). The figures
-below come from that run.
+below come from that run. The drain tests (``drain_reuse``, ``reset_beat0``, ``reset_beat1``,
+``flush_chain_int8`` and ``flush_chain_e4m3``) and the drain register proofs came after that run
+and have no result here.
 
 .. list-table::
    :header-rows: 1
@@ -527,6 +549,10 @@ fault report only when an outstanding op can produce it. One accepted op, chosen
 watched from acceptance to issue. The array harness builds ``mxu_unpk`` and ``mxu_arr`` at a 2x2
 array with 2 K pairs a step (LANES = 2) and keeps a shadow sum of every cell from the raw operand
 bytes. Every trace starts in reset, and all other inputs are free.
+
+The array harness also carries the drain register proofs, of three properties: in beat 0 the
+bus of every pair and column carries the even row's pair and side data, in beat 1 it carries the
+odd row as it stood in beat 0, and a drain register changes only in a drain cycle.
 
 Every proved sequencer property also stands as a concurrent assertion at the end of ``mxu_seq`` or
 ``mxu_seq_queue``, so it is checked in ``tb_seq`` and in every top-level test. These RTL twins
