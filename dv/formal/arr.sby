@@ -9,7 +9,12 @@ fp00 fp prove
 fp01 fp prove
 fp10 fp prove
 fp11 fp prove
+drain0 prove
+drain1 prove
+drainfp0 fp prove
+drainfp1 fp prove
 cover
+drain_cover
 
 [options]
 timeout 900
@@ -20,11 +25,14 @@ csa: mode prove
 csa: depth 1
 cover: mode cover
 cover: depth 80
+drain_cover: mode cover
+drain_cover: depth 80
 
 [engines]
 prove: smtbmc yices
 csa: smtbmc yices
 cover: smtbmc yices
+drain_cover: smtbmc yices
 
 [script]
 read_verilog -formal mxu_fv_clock.v
@@ -38,7 +46,12 @@ fp00: read_slang -D FORMAL -D CHECK_FP -D CELL_ROW=0 -D CELL_COL=0 --top mxu_fv_
 fp01: read_slang -D FORMAL -D CHECK_FP -D CELL_ROW=0 -D CELL_COL=1 --top mxu_fv_arr -G ROWS=2 -G COLS=2 -G LANES=2 mxu_pkg.sv mxu_clkgate.sv mxu_dp_pkg.sv mxu_unpk.sv mxu_fpal.sv mxu_pe.sv mxu_arr.sv mxu_fv_arr.sv
 fp10: read_slang -D FORMAL -D CHECK_FP -D CELL_ROW=1 -D CELL_COL=0 --top mxu_fv_arr -G ROWS=2 -G COLS=2 -G LANES=2 mxu_pkg.sv mxu_clkgate.sv mxu_dp_pkg.sv mxu_unpk.sv mxu_fpal.sv mxu_pe.sv mxu_arr.sv mxu_fv_arr.sv
 fp11: read_slang -D FORMAL -D CHECK_FP -D CELL_ROW=1 -D CELL_COL=1 --top mxu_fv_arr -G ROWS=2 -G COLS=2 -G LANES=2 mxu_pkg.sv mxu_clkgate.sv mxu_dp_pkg.sv mxu_unpk.sv mxu_fpal.sv mxu_pe.sv mxu_arr.sv mxu_fv_arr.sv
+drain0: read_slang -D FORMAL -D DRAIN_COL=0 --top mxu_fv_arr -G ROWS=2 -G COLS=2 -G LANES=2 mxu_pkg.sv mxu_clkgate.sv mxu_dp_pkg.sv mxu_unpk.sv mxu_fpal.sv mxu_pe.sv mxu_arr.sv mxu_fv_arr.sv
+drain1: read_slang -D FORMAL -D DRAIN_COL=1 --top mxu_fv_arr -G ROWS=2 -G COLS=2 -G LANES=2 mxu_pkg.sv mxu_clkgate.sv mxu_dp_pkg.sv mxu_unpk.sv mxu_fpal.sv mxu_pe.sv mxu_arr.sv mxu_fv_arr.sv
+drainfp0: read_slang -D FORMAL -D CHECK_FP -D DRAIN_COL=0 --top mxu_fv_arr -G ROWS=2 -G COLS=2 -G LANES=2 mxu_pkg.sv mxu_clkgate.sv mxu_dp_pkg.sv mxu_unpk.sv mxu_fpal.sv mxu_pe.sv mxu_arr.sv mxu_fv_arr.sv
+drainfp1: read_slang -D FORMAL -D CHECK_FP -D DRAIN_COL=1 --top mxu_fv_arr -G ROWS=2 -G COLS=2 -G LANES=2 mxu_pkg.sv mxu_clkgate.sv mxu_dp_pkg.sv mxu_unpk.sv mxu_fpal.sv mxu_pe.sv mxu_arr.sv mxu_fv_arr.sv
 cover: read_slang -D FORMAL -D CHECK_COVER --top mxu_fv_arr -G ROWS=1 -G COLS=1 -G LANES=2 mxu_pkg.sv mxu_clkgate.sv mxu_dp_pkg.sv mxu_unpk.sv mxu_fpal.sv mxu_pe.sv mxu_arr.sv mxu_fv_arr.sv
+drain_cover: read_slang -D FORMAL -D CHECK_DRAIN_COVER --top mxu_fv_arr -G ROWS=2 -G COLS=2 -G LANES=2 mxu_pkg.sv mxu_clkgate.sv mxu_dp_pkg.sv mxu_unpk.sv mxu_fpal.sv mxu_pe.sv mxu_arr.sv mxu_fv_arr.sv
 prep -top mxu_fv_arr
 # The placed rows become free inputs, bounded only by the lemmas that are assumed.
 csa: cutpoint w:u_arr.*.u_pe.placed

@@ -10,11 +10,12 @@ module mxu_fv_arr
     parameter int LANES = 2,
     /* verilator lint_on VARHIDDEN */
     localparam int SLICE_BITS = LANES * 8,
-    localparam int EVENTS = 8
+    localparam int EVENTS = 12
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_gate_en,
+    input logic i_drain_en, // drain in the slot
 
     input arr_ctl_t                            i_arr_ctl,
     input logic     [ROWS-1:0][SLICE_BITS-1:0] i_a_slice,
@@ -31,6 +32,12 @@ module mxu_fv_arr
   localparam int EV_MIXED_SIGN = 5;
   localparam int EV_FP_CHAIN = 6;
   localparam int EV_FP_FAR = 7;
+  localparam int EV_DRAIN_INT = 8;
+  localparam int EV_DRAIN_FP = 9;
+  localparam int EV_DRAIN_NEXT = 10;
+  localparam int EV_DRAIN_REUSE = 11;
+
+  localparam int PAIRS = ROWS / 2;
 
   // CLOCK
   // The gated accumulator clock needs the multiclock flow, so in a proof the
@@ -52,6 +59,8 @@ module mxu_fv_arr
   pe_ctl_t [ROWS-1:0] pe_ctl;
   a_opnd_t [ROWS-1:0] a_opnd;
   b_opnd_t [COLS-1:0] b_opnd;
+  drain_t drain;
+  pe_out_t [ROWS/2-1:0][COLS-1:0] drain_bus;
   pe_out_t [ROWS-1:0][COLS-1:0] pe;
 
   mxu_unpk #(
@@ -75,15 +84,25 @@ module mxu_fv_arr
       .COLS (COLS),
       .LANES(LANES)
   ) u_arr (
-      .i_clk    (clk),
-      .i_rst_n  (i_rst_n),
-      .i_gate_en(i_gate_en),
-      .i_arr_ctl(unpk_ctl),
-      .i_pe_ctl (pe_ctl),
-      .i_a_opnd (a_opnd),
-      .i_b_opnd (b_opnd),
-      .o_pe     (pe)
+      .i_clk      (clk),
+      .i_rst_n    (i_rst_n),
+      .i_gate_en  (i_gate_en),
+      .i_drain    (drain),
+      .i_arr_ctl  (unpk_ctl),
+      .i_pe_ctl   (pe_ctl),
+      .i_a_opnd   (a_opnd),
+      .i_b_opnd   (b_opnd),
+      .o_drain_bus(drain_bus)
   );
+
+  // Only the drain bus leaves the array, so the pair of each cell is read in place.
+  for (genvar row = 0; row < ROWS; row++) begin : g_pe_row
+    for (genvar col = 0; col < COLS; col++) begin : g_pe_col
+      assign pe[row][col].sum   = u_arr.g_row[row].g_col[col].u_pe.sum_r;
+      assign pe[row][col].carry = u_arr.g_row[row].g_col[col].u_pe.carry_r;
+      assign pe[row][col].side  = u_arr.g_row[row].g_col[col].u_pe.u_fpal.side_r;
+    end
+  end
 
   // PLAIN PRODUCTS
   function automatic int9_t element(logic [7:0] bits, logic is_signed, logic nibble);
@@ -249,6 +268,79 @@ module mxu_fv_arr
     end
   end
 
+  // DRAIN SLOTS
+  // The drain falls in t+18 of every op whose chain does not continue there. The enable is
+  // free, so the proofs also see ops that end without a drain.
+  logic last_r;  // the array ran the last step of an op
+  logic chain_next;
+  logic beat1_r;
+
+  assign chain_next = step_r && !ctl_r.chain_start && (ctl_r.step == '0);
+
+  always_comb begin
+    drain       = '0;
+    drain.valid = i_drain_en && last_r && !chain_next;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      last_r  <= 1'b0;
+      beat1_r <= 1'b0;
+    end else begin
+      last_r  <= step_r && (ctl_r.step == step_t'(STEPS - 1));
+      beat1_r <= drain.valid;
+    end
+  end
+
+  // DRAIN COPIES
+  // The harness keeps its own copy of every odd row and of its shadow sums from the drain
+  // cycle, because the next op's step 0 can change both at the end of that cycle.
+  pe_out_t [ROWS/2-1:0][COLS-1:0] odd_copy_r;
+  word_t [ROWS/2-1:0][COLS-1:0] odd_shadow_r;
+  window_t [ROWS/2-1:0][COLS-1:0] odd_shadow_fp_r;
+  logic odd_known_r;
+  logic odd_known_fp_r;
+  logic copy_loaded_r;
+  logic copy_changed_r;  // the last drain gave the copy a new value
+  logic [COLS-1:0] odd_moved;
+
+  always_comb begin
+    for (int col = 0; col < COLS; col++) begin
+      odd_moved[col] = 1'b0;
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        if (pe[2*pair+1][col] != odd_copy_r[pair][col]) begin
+          odd_moved[col] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      odd_known_r    <= 1'b0;
+      odd_known_fp_r <= 1'b0;
+      copy_loaded_r  <= 1'b0;
+      copy_changed_r <= 1'b0;
+    end else if (drain.valid) begin
+      odd_known_r    <= known_r;
+      odd_known_fp_r <= known_fp_r;
+      copy_loaded_r  <= 1'b1;
+      copy_changed_r <= copy_loaded_r && (|odd_moved);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drain.valid) begin
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        for (int col = 0; col < COLS; col++) begin
+          odd_copy_r[pair][col] <= pe[2*pair+1][col];
+          odd_shadow_r[pair][col] <= shadow_r[2*pair+1][col];
+          odd_shadow_fp_r[pair][col] <= shadow_fp_r[2*pair+1][col];
+        end
+      end
+    end
+  end
+
   // CHECK TERMS
   logic [ROWS-1:0][COLS-1:0] cell_ok;
   logic [ROWS-1:0][COLS-1:0] cell_fp_ok;
@@ -258,6 +350,36 @@ module mxu_fv_arr
       for (int col = 0; col < COLS; col++) begin
         cell_ok[row][col] = word_t'(pe[row][col].sum + pe[row][col].carry) == shadow_r[row][col];
         cell_fp_ok[row][col] = pe[row][col].sum + pe[row][col].carry == shadow_fp_r[row][col];
+      end
+    end
+  end
+
+  // Per column, over every pair: the bus against the even row or the copy, and the bus
+  // sum against the shadow of the row it carries.
+  logic [COLS-1:0] bus_even_ok;
+  logic [COLS-1:0] bus_odd_ok;
+  logic [COLS-1:0] bus_even_exact;
+  logic [COLS-1:0] bus_odd_exact;
+  logic [COLS-1:0] bus_even_fp_exact;
+  logic [COLS-1:0] bus_odd_fp_exact;
+
+  always_comb begin
+    for (int col = 0; col < COLS; col++) begin
+      bus_even_ok[col] = 1'b1;
+      bus_odd_ok[col] = 1'b1;
+      bus_even_exact[col] = 1'b1;
+      bus_odd_exact[col] = 1'b1;
+      bus_even_fp_exact[col] = 1'b1;
+      bus_odd_fp_exact[col] = 1'b1;
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        window_t bus_value;
+        bus_value = drain_bus[pair][col].sum + drain_bus[pair][col].carry;
+        if (drain_bus[pair][col] != pe[2*pair][col]) bus_even_ok[col] = 1'b0;
+        if (drain_bus[pair][col] != odd_copy_r[pair][col]) bus_odd_ok[col] = 1'b0;
+        if (word_t'(bus_value) != shadow_r[2*pair][col]) bus_even_exact[col] = 1'b0;
+        if (word_t'(bus_value) != odd_shadow_r[pair][col]) bus_odd_exact[col] = 1'b0;
+        if (bus_value != shadow_fp_r[2*pair][col]) bus_even_fp_exact[col] = 1'b0;
+        if (bus_value != odd_shadow_fp_r[pair][col]) bus_odd_fp_exact[col] = 1'b0;
       end
     end
   end
@@ -279,15 +401,19 @@ module mxu_fv_arr
   end
 
   always_comb begin
-    o_event                = '0;
-    o_event[EV_INT8]       = step_r && known_r && (ctl_r.fmt == FMT_INT8);
-    o_event[EV_INT4]       = step_r && known_r && (ctl_r.fmt == FMT_INT4);
-    o_event[EV_CONTINUE]   = step_r && int_r && !ctl_r.chain_start && (ctl_r.step == '0) && known_r;
-    o_event[EV_GATED]      = step_r && i_gate_en && int_r && known_r;
-    o_event[EV_FP]         = step_r && fp_r;
+    o_event = '0;
+    o_event[EV_INT8] = step_r && known_r && (ctl_r.fmt == FMT_INT8);
+    o_event[EV_INT4] = step_r && known_r && (ctl_r.fmt == FMT_INT4);
+    o_event[EV_CONTINUE] = step_r && int_r && !ctl_r.chain_start && (ctl_r.step == '0) && known_r;
+    o_event[EV_GATED] = step_r && i_gate_en && int_r && known_r;
+    o_event[EV_FP] = step_r && fp_r;
     o_event[EV_MIXED_SIGN] = step_r && int_r && (ctl_r.a_signed != ctl_r.b_signed) && known_r;
-    o_event[EV_FP_CHAIN]   = step_r && fp_r && !load_r && known_fp_r;
-    o_event[EV_FP_FAR]     = step_r && fp_r && far_product && known_fp_r;
+    o_event[EV_FP_CHAIN] = step_r && fp_r && !load_r && known_fp_r;
+    o_event[EV_FP_FAR] = step_r && fp_r && far_product && known_fp_r;
+    o_event[EV_DRAIN_INT] = drain.valid && known_r;
+    o_event[EV_DRAIN_FP] = drain.valid && known_fp_r;
+    o_event[EV_DRAIN_NEXT] = beat1_r && (odd_known_r || odd_known_fp_r) && (|odd_moved);
+    o_event[EV_DRAIN_REUSE] = beat1_r && (odd_known_r || odd_known_fp_r) && copy_changed_r;
   end
 
   // LANE LEMMA
@@ -387,6 +513,13 @@ module mxu_fv_arr
     end
   end
 
+  // DESIGN BEAT
+  logic [ROWS/2-1:0] arr_beat1;
+
+  for (genvar pair = 0; pair < PAIRS; pair++) begin : g_beat_pair
+    assign arr_beat1[pair] = u_arr.g_pair[pair].beat1_r;
+  end
+
   // ASSERTIONS
 `ifdef FORMAL
   // The pairs and the shadow load on the same edge, so the check holds in
@@ -402,6 +535,67 @@ module mxu_fv_arr
   // The placed rows and the pairs are free here, so the lemma holds for any rows.
   always_comb begin
     f_csa_exact : assert (&csa_ok);
+  end
+
+`elsif DRAIN_COL
+  // Both cells of one column, its drain registers and its bus. The pair checks of the cell
+  // proofs are proved again here, so the drained sums rest only on the lemmas of those proofs.
+  logic [ROWS-1:0] column_ok;
+  logic [ROWS-1:0] column_fp_ok;
+  logic [ROWS-1:0] column_lane_ok;
+  logic [ROWS-1:0] column_placed_ok;
+  logic [ROWS-1:0] column_csa_ok;
+
+  always_comb begin
+    for (int row = 0; row < ROWS; row++) begin
+      column_ok[row] = cell_ok[row][`DRAIN_COL];
+      column_fp_ok[row] = cell_fp_ok[row][`DRAIN_COL];
+      column_lane_ok[row] = &lane_ok[row][`DRAIN_COL];
+      column_placed_ok[row] = &placed_ok[row][`DRAIN_COL];
+      column_csa_ok[row] = csa_ok[row][`DRAIN_COL];
+    end
+  end
+
+`ifdef CHECK_FP
+  always_comb begin
+    m_csa_exact : assume (&column_csa_ok);
+    if (started_r && step_r) begin
+      m_placed_exact : assume (&column_placed_ok);
+    end
+    if (started_r && known_fp_r) begin
+      f_pair_fp_exact : assert (&column_fp_ok);
+    end
+    if (started_r) begin
+      f_drain_fp_exact :
+      assert ((!(drain.valid && known_fp_r) || bus_even_fp_exact[`DRAIN_COL]) &&
+              (!(beat1_r && odd_known_fp_r) || bus_odd_fp_exact[`DRAIN_COL]));
+    end
+  end
+`else
+  always_comb begin
+    if (started_r && step_r) begin
+      m_lane_exact : assume (&column_lane_ok);
+    end
+    if (started_r && known_r) begin
+      f_pair_exact : assert (&column_ok);
+    end
+    if (started_r) begin
+      f_drain_exact :
+      assert ((!(drain.valid && known_r) || bus_even_exact[`DRAIN_COL]) &&
+              (!(beat1_r && odd_known_r) || bus_odd_exact[`DRAIN_COL]));
+    end
+  end
+`endif
+
+  // The ops on the free control inputs need not step in order, so two drains could fall in
+  // adjacent cycles. The sequencer never does that, and the array asserts it.
+  always_comb begin
+    m_drain_spacing : assume (!(drain.valid && beat1_r));
+    if (started_r) begin
+      f_drain_beat1 : assert (arr_beat1 == {PAIRS{beat1_r}});
+      f_drain_even : assert (beat1_r || bus_even_ok[`DRAIN_COL]);
+      f_drain_odd : assert (!beat1_r || bus_odd_ok[`DRAIN_COL]);
+    end
   end
 
 `elsif CELL_ROW
@@ -438,6 +632,28 @@ module mxu_fv_arr
       f_pair_exact : assert (&cell_ok);
     end
   end
+`endif
+
+`ifdef CHECK_DRAIN_COVER
+  // The cover points want whole ops, so here the control steps in order as the sequencer
+  // drives it, and a reset drops the op in flight.
+  always_comb begin
+    if (started_r && i_rst_n && step_r && (ctl_r.step != step_t'(STEPS - 1))) begin
+      m_op_continues :
+      assume (step_in && (i_arr_ctl.step == ctl_r.step + step_t'(1)) &&
+              (i_arr_ctl.fmt == ctl_r.fmt) && (i_arr_ctl.chain_start == ctl_r.chain_start));
+    end
+    if (started_r && step_in && (i_arr_ctl.step != '0)) begin
+      m_op_in_order : assume (step_r && (i_arr_ctl.step == ctl_r.step + step_t'(1)));
+    end
+  end
+
+  c_drain_next_int :
+  cover property (@(posedge clk) i_rst_n && o_event[EV_DRAIN_NEXT] && odd_known_r);
+  c_drain_next_fp :
+  cover property (@(posedge clk) i_rst_n && o_event[EV_DRAIN_NEXT] && odd_known_fp_r);
+  c_drain_reuse :
+  cover property (@(posedge clk) i_rst_n && o_event[EV_DRAIN_REUSE]);
 `endif
 
 `ifdef CHECK_COVER
@@ -480,6 +696,34 @@ module mxu_fv_arr
   s_placed_exact :
   assert property (@(posedge clk) disable iff (!i_rst_n) step_r |-> &placed_ok)
   else $fatal(1, "RESULT: FAIL tb_fv_arr s_placed_exact");
+
+  s_drain_beat1 :
+  assert property (@(posedge clk) disable iff (!i_rst_n) arr_beat1 == {PAIRS{beat1_r}})
+  else $fatal(1, "RESULT: FAIL tb_fv_arr s_drain_beat1");
+
+  s_drain_spacing :
+  assert property (@(posedge clk) disable iff (!i_rst_n) !(drain.valid && beat1_r))
+  else $fatal(1, "RESULT: FAIL tb_fv_arr s_drain_spacing");
+
+  s_drain_even :
+  assert property (@(posedge clk) disable iff (!i_rst_n) !beat1_r |-> &bus_even_ok)
+  else $fatal(1, "RESULT: FAIL tb_fv_arr s_drain_even");
+
+  s_drain_odd :
+  assert property (@(posedge clk) disable iff (!i_rst_n) beat1_r |-> &bus_odd_ok)
+  else $fatal(1, "RESULT: FAIL tb_fv_arr s_drain_odd");
+
+  s_drain_exact :
+  assert property (@(posedge clk) disable iff (!i_rst_n)
+      (!(drain.valid && known_r) || &bus_even_exact) &&
+      (!(beat1_r && odd_known_r) || &bus_odd_exact))
+  else $fatal(1, "RESULT: FAIL tb_fv_arr s_drain_exact");
+
+  s_drain_fp_exact :
+  assert property (@(posedge clk) disable iff (!i_rst_n)
+      (!(drain.valid && known_fp_r) || &bus_even_fp_exact) &&
+      (!(beat1_r && odd_known_fp_r) || &bus_odd_fp_exact))
+  else $fatal(1, "RESULT: FAIL tb_fv_arr s_drain_fp_exact");
 
   // The FP shadow splits each product at four-bit offsets. Here the split is
   // held to the whole product, significands times 2^(ea - 1 + eb - 1).

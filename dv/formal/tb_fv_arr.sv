@@ -7,7 +7,7 @@ module tb_fv_arr;
   localparam int HARNESS_LANES = 2;
   localparam int SLICE_BITS = HARNESS_LANES * 8;
   localparam int CYCLES = 30000;
-  localparam int EVENTS = 8;
+  localparam int EVENTS = 12;
   localparam int SWEEP_MODES = 16;
   localparam int LAST_STEP = STEPS - 1;
 
@@ -19,6 +19,7 @@ module tb_fv_arr;
   end
 
   logic gate_en = 1'b0;
+  logic drain_en = 1'b1;
   arr_ctl_t ctl = '0;
   logic [HARNESS_ROWS-1:0][SLICE_BITS-1:0] a_slice = '0;
   logic [HARNESS_ROWS-1:0][SLICE_BITS-1:0] b_slice = '0;
@@ -29,13 +30,14 @@ module tb_fv_arr;
       .COLS (HARNESS_COLS),
       .LANES(HARNESS_LANES)
   ) u_harness (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .i_gate_en(gate_en),
-      .i_arr_ctl(ctl),
-      .i_a_slice(a_slice),
-      .i_b_slice(b_slice),
-      .o_event  (event_hit)
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_gate_en (gate_en),
+      .i_drain_en(drain_en),
+      .i_arr_ctl (ctl),
+      .i_a_slice (a_slice),
+      .i_b_slice (b_slice),
+      .o_event   (event_hit)
   );
 
   // OPERANDS
@@ -141,6 +143,7 @@ module tb_fv_arr;
         end
       end
       if ($urandom_range(99) < 5) gate_en = !gate_en;
+      drain_en = $urandom_range(99) < 90;
       // A reset also drops the op in flight, as the sequencer does.
       rst_n = $urandom_range(9999) >= 5;
       if (!rst_n) ctl = '0;
