@@ -11,6 +11,8 @@ module tb_arr #(
   localparam int N_RANDOM_OPS = 240;
   localparam int DRAIN_CYCLES = 24;
   localparam int ZERO_STEP = 5;  // K-slice with all-zero B digits
+  localparam int PAIRS = ROWS / 2;
+  localparam int FORMATS = 4;
 
   typedef enum int {
     DATA_RANDOM,
@@ -22,7 +24,8 @@ module tb_arr #(
     DATA_ZERO_STEP,
     DATA_NEG_ZERO,
     DATA_FP_FINITE,
-    DATA_FP_SPECIAL
+    DATA_FP_SPECIAL,
+    DATA_PAIR_SPLIT
   } data_e;
 
   // One cycle of the tile file output
@@ -36,6 +39,7 @@ module tb_arr #(
     int cycle;
     int op;
     fmt_e fmt;
+    bit drain;  // no chained op follows, so the op drains in its t+18
     win_t acc[ROWS][COLS];
     fp_side_t side[ROWS][COLS];
   endclass
@@ -45,12 +49,13 @@ module tb_arr #(
   int cycle;
 
   beat_t beat;
+  drain_t drain;
   arr_ctl_t unpk_ctl;
   pe_ctl_t [ROWS-1:0] pe_ctl;
   a_opnd_t [ROWS-1:0] a_opnd;
   b_opnd_t [COLS-1:0] b_opnd;
-  pe_out_t [ROWS-1:0][COLS-1:0] pe_gated;
-  pe_out_t [ROWS-1:0][COLS-1:0] pe_free;
+  pe_out_t [ROWS/2-1:0][COLS-1:0] bus_gated;
+  pe_out_t [ROWS/2-1:0][COLS-1:0] bus_free;
 
   // DESIGN
   mxu_unpk #(
@@ -74,14 +79,15 @@ module tb_arr #(
       .COLS (COLS),
       .LANES(LANES)
   ) u_arr_gated (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .i_gate_en(1'b1),
-      .i_arr_ctl(unpk_ctl),
-      .i_pe_ctl (pe_ctl),
-      .i_a_opnd (a_opnd),
-      .i_b_opnd (b_opnd),
-      .o_pe     (pe_gated)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_gate_en  (1'b1),
+      .i_drain    (drain),
+      .i_arr_ctl  (unpk_ctl),
+      .i_pe_ctl   (pe_ctl),
+      .i_a_opnd   (a_opnd),
+      .i_b_opnd   (b_opnd),
+      .o_drain_bus(bus_gated)
   );
 
   mxu_arr #(
@@ -89,24 +95,36 @@ module tb_arr #(
       .COLS (COLS),
       .LANES(LANES)
   ) u_arr_free (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .i_gate_en(1'b0),
-      .i_arr_ctl(unpk_ctl),
-      .i_pe_ctl (pe_ctl),
-      .i_a_opnd (a_opnd),
-      .i_b_opnd (b_opnd),
-      .o_pe     (pe_free)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_gate_en  (1'b0),
+      .i_drain    (drain),
+      .i_arr_ctl  (unpk_ctl),
+      .i_pe_ctl   (pe_ctl),
+      .i_a_opnd   (a_opnd),
+      .i_b_opnd   (b_opnd),
+      .o_drain_bus(bus_free)
   );
 
-  // Unpacked copies keep the checker loops cheap to simulate.
+  // Unpacked copies keep the checker loops cheap to simulate. The cells are read in place,
+  // because only the drain buses leave the array and a chained op never drains.
   pe_out_t gated_cell[ROWS][COLS];
   pe_out_t free_cell [ROWS][COLS];
 
   for (genvar row = 0; row < ROWS; row++) begin : g_copy_row
     for (genvar col = 0; col < COLS; col++) begin : g_copy_col
-      assign gated_cell[row][col] = pe_gated[row][col];
-      assign free_cell[row][col]  = pe_free[row][col];
+      assign gated_cell[row][col] = u_arr_gated.g_row[row].g_col[col].u_pe.o_pe;
+      assign free_cell[row][col]  = u_arr_free.g_row[row].g_col[col].u_pe.o_pe;
+    end
+  end
+
+  pe_out_t gated_bus[PAIRS][COLS];
+  pe_out_t free_bus [PAIRS][COLS];
+
+  for (genvar pair = 0; pair < PAIRS; pair++) begin : g_copy_pair
+    for (genvar col = 0; col < COLS; col++) begin : g_copy_col
+      assign gated_bus[pair][col] = bus_gated[pair][col];
+      assign free_bus[pair][col]  = bus_free[pair][col];
     end
   end
 
@@ -127,6 +145,12 @@ module tb_arr #(
   function automatic void fail(string reason);
     $display("RESULT: FAIL tb_arr %s at cycle %0d", reason, cycle);
     $fatal(1, "tb_arr failed");
+  endfunction
+
+  // An INT result is its low word, and an FP result the whole window.
+  function automatic bit same_result(fmt_e fmt, win_t x, win_t y);
+    if (fmt inside {FMT_INT8, FMT_INT4}) return x[WORD_W-1:0] === y[WORD_W-1:0];
+    return x === y;
   endfunction
 
   // STIMULUS
@@ -226,6 +250,19 @@ module tb_arr #(
                 special_byte(fmt, lane);
           end
         end
+        DATA_PAIR_SPLIT: begin
+          // Element 0 of an A row depends on the row's place in its pair, and every column
+          // has a nonzero element 0. add_op copies the rest of each even row to the odd one.
+          if (fmt inside {FMT_E4M3, FMT_E5M2}) begin
+            row = make_row(DATA_FP_FINITE, fmt);
+            if (b_side) row[7:0] = positive_byte(fmt);
+            else row[7:0] = (index % 2 == 0) ? 8'h38 : 8'h40;
+          end else begin
+            row = make_row(DATA_RANDOM, fmt);
+            if (b_side) row[7:0] = {4'($urandom), 4'($urandom_range(1, 15))};
+            else row[7:0] = (index % 2 == 0) ? 8'h01 : 8'h02;
+          end
+        end
         DATA_NEG_ZERO: begin
           // Every product is -0 apart from one +0 in the zero step, lane index % LANES of B.
           for (int k = 0; k < ROW_BYTES; k++) begin
@@ -259,6 +296,9 @@ module tb_arr #(
 
       for (int row = 0; row < ROWS; row++) begin
         a_tile[row] = make_tile_row(a_mode, fmt, 1'b0, row);
+        if (a_mode == DATA_PAIR_SPLIT && row % 2 == 1) begin
+          a_tile[row][ROW_W-1:8] = a_tile[row-1][ROW_W-1:8];
+        end
       end
       for (int col = 0; col < COLS; col++) begin
         b_tile[col] = make_tile_row(b_mode, fmt, 1'b1, col);
@@ -283,10 +323,15 @@ module tb_arr #(
         script.push_back(next);
       end
 
+      // A chained op takes over the pair in the drain cycle of the op ahead of it.
+      if (!chain_start && checks.size() > 0) begin
+        checks[$].drain = 1'b0;
+      end
       check = new();
       check.cycle = start_cycle + script.size() - STEPS + 17;
       check.op = op_count;
       check.fmt = fmt;
+      check.drain = 1'b1;
       for (int row = 0; row < ROWS; row++) begin
         for (int col = 0; col < COLS; col++) begin
           if (chain_start) acc_model[row][col] = '0;
@@ -317,6 +362,16 @@ module tb_arr #(
           end
           check.acc[row][col]  = acc_model[row][col];
           check.side[row][col] = side_model[row][col];
+        end
+      end
+      if (a_mode == DATA_PAIR_SPLIT) begin
+        for (int pair = 0; pair < PAIRS; pair++) begin
+          for (int col = 0; col < COLS; col++) begin
+            if (same_result(fmt, check.acc[2*pair][col], check.acc[2*pair+1][col])) begin
+              $display("RESULT: FAIL tb_arr pair split stimulus leaves the rows equal");
+              $fatal(1, "tb_arr failed");
+            end
+          end
         end
       end
       checks.push_back(check);
@@ -456,6 +511,25 @@ module tb_arr #(
       add_op(FMT_E5M2, 1'b1, 1'b1, 1'b1, DATA_NEG_ZERO, DATA_NEG_ZERO);
       add_idle(3);
 
+      // directed: back-to-back drains in every format, each op reloading the drain registers
+      for (int f = 0; f < FORMATS; f++) begin
+        for (int op = 0; op < 3; op++) begin
+          add_op(fmt_e'(f), 1'b1, 1'(op % 2), 1'b1, DATA_PAIR_SPLIT, DATA_PAIR_SPLIT);
+        end
+      end
+
+      // directed: the next op's step 0 in the drain cycle, loading zero or a new chain
+      add_op(FMT_INT8, 1'b1, 1'b1, 1'b1, DATA_EXTREME, DATA_EXTREME);
+      add_op(FMT_INT8, 1'b0, 1'b1, 1'b1, DATA_ZERO, DATA_RANDOM);
+      add_op(FMT_E5M2, 1'b1, 1'b1, 1'b1, DATA_PAIR_SPLIT, DATA_PAIR_SPLIT);
+      add_op(FMT_INT4, 1'b1, 1'b1, 1'b1, DATA_PAIR_SPLIT, DATA_PAIR_SPLIT);
+      add_op(FMT_INT4, 1'b1, 1'b0, 1'b0, DATA_RANDOM, DATA_RANDOM);
+      add_op(FMT_E4M3, 1'b1, 1'b1, 1'b1, DATA_PAIR_SPLIT, DATA_PAIR_SPLIT);
+      add_op(FMT_INT8, 1'b1, 1'b1, 1'b1, DATA_PAIR_SPLIT, DATA_PAIR_SPLIT);
+      add_op(FMT_INT8, 1'b1, 1'b1, 1'b0, DATA_RANDOM, DATA_RANDOM);
+      add_op(FMT_INT8, 1'b0, 1'b0, 1'b1, DATA_ZERO_FIRST, DATA_RANDOM);
+      add_idle(3);
+
       // random mix
       for (int i = 0; i < N_RANDOM_OPS; i++) begin
         fmt_e fmt;
@@ -520,6 +594,12 @@ module tb_arr #(
   arr_check checks[$];
   int checks_done;
   bit fp_seen;  // side data is defined once an FP op has loaded it
+  arr_check odd_check;  // odd rows leave in this cycle
+  arr_check last_drain;
+  int drains;
+  int odd_beats;
+  int held_copies;  // beat 1 while the odd cells already hold the next op
+  int reloads[FORMATS];  // drains one op after the last that give the copy a new value
 
   // CHECKS
   task automatic check_slot(arr_check check);
@@ -569,7 +649,83 @@ module tb_arr #(
     if (check.fmt inside {FMT_E4M3, FMT_E5M2}) fp_seen = 1'b1;
   endtask
 
-  // Gating must never change what the array holds, in any cycle.
+  // Each bus against the model row it carries in beat 0 (even) or beat 1 (odd).
+  task automatic check_bus(arr_check check, int beat_index);
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      for (int col = 0; col < COLS; col++) begin
+        int   row;
+        win_t value;
+        row   = 2 * pair + beat_index;
+        value = win_t'(gated_bus[pair][col].sum + gated_bus[pair][col].carry);
+        if (!same_result(check.fmt, value, check.acc[row][col])) begin
+          fail($sformatf(
+               "op %0d %s beat %0d bus (%0d,%0d) carries %h for row %0d, expected %h",
+               check.op,
+               check.fmt.name(),
+               beat_index,
+               pair,
+               col,
+               value,
+               row,
+               check.acc[row][col]
+               ));
+        end
+        if (check.fmt inside {FMT_E4M3, FMT_E5M2} &&
+            gated_bus[pair][col].side !== check.side[row][col]) begin
+          fail($sformatf(
+               "op %0d %s beat %0d bus (%0d,%0d) side %h for row %0d, expected %h",
+               check.op,
+               check.fmt.name(),
+               beat_index,
+               pair,
+               col,
+               gated_bus[pair][col].side,
+               row,
+               check.side[row][col]
+               ));
+        end
+      end
+    end
+  endtask
+
+  // Beat 0, with the reload count of a drain one op after the last
+  task automatic check_even_beat(arr_check check);
+    bit new_copy;
+    check_bus(check, 0);
+    new_copy = 1'b0;
+    if (last_drain != null && check.cycle - last_drain.cycle == STEPS) begin
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        for (int col = 0; col < COLS; col++) begin
+          if (!same_result(
+                  check.fmt, check.acc[2*pair+1][col], last_drain.acc[2*pair+1][col]
+              )) begin
+            new_copy = 1'b1;
+          end
+        end
+      end
+    end
+    if (new_copy) reloads[check.fmt]++;
+    last_drain = check;
+    drains++;
+  endtask
+
+  // Beat 1, with the count of drains whose odd cells have moved on already
+  task automatic check_odd_beat(arr_check check);
+    bit moved;
+    check_bus(check, 1);
+    moved = 1'b0;
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      for (int col = 0; col < COLS; col++) begin
+        win_t odd_value;
+        odd_value = win_t'(gated_cell[2*pair+1][col].sum + gated_cell[2*pair+1][col].carry);
+        if (!same_result(check.fmt, odd_value, check.acc[2*pair+1][col])) moved = 1'b1;
+      end
+    end
+    if (moved) held_copies++;
+    odd_beats++;
+  endtask
+
+  // Gating must never change what the array holds or drives, in any cycle.
   task automatic check_gating();
     for (int row = 0; row < ROWS; row++) begin
       for (int col = 0; col < COLS; col++) begin
@@ -583,6 +739,18 @@ module tb_arr #(
         end
       end
     end
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      for (int col = 0; col < COLS; col++) begin
+        win_t gated;
+        win_t free;
+        gated = win_t'(gated_bus[pair][col].sum + gated_bus[pair][col].carry);
+        free  = win_t'(free_bus[pair][col].sum + free_bus[pair][col].carry);
+        if (gated !== free || (fp_seen && gated_bus[pair][col].side !== free_bus[pair][col].side))
+        begin
+          fail($sformatf("gated and free arrays differ on bus (%0d,%0d)", pair, col));
+        end
+      end
+    end
   endtask
 
   // MAIN
@@ -590,6 +758,7 @@ module tb_arr #(
     cycle = 0;
     rst_n = 1'b0;
     beat  = '0;
+    drain = '0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -597,10 +766,25 @@ module tb_arr #(
     stim.build_script();
     checks = stim.checks;
 
+    // The drain of an op is driven in its t+18, the cycle of its check.
     foreach (stim.script[i]) begin
       if (cycle != stim.start_cycle + i) fail("script out of step");
+      drain = '0;
+      if (odd_check != null) begin
+        check_odd_beat(odd_check);
+        odd_check = null;
+      end
       if (checks.size() > 0 && checks[0].cycle == cycle) begin
-        check_slot(checks.pop_front());
+        arr_check check;
+        check = checks.pop_front();
+        check_slot(check);
+        if (check.drain) begin
+          check_even_beat(check);
+          drain.valid = 1'b1;
+          drain.c_tile = c_tile_t'($urandom);
+          drain.fmt = check.fmt;
+          odd_check = check;
+        end
       end
       if (checks_done > 0) check_gating();
       beat = stim.script[i];
@@ -619,9 +803,26 @@ module tb_arr #(
            stim.zero_step_ops
            ));
     end
+    if (drains != stim.op_count - stim.chained_ops || odd_beats != drains ||
+        held_copies < FORMATS || reloads[FMT_INT8] == 0 || reloads[FMT_INT4] == 0 ||
+        reloads[FMT_E4M3] == 0 || reloads[FMT_E5M2] == 0) begin
+      fail($sformatf(
+           "coverage: %0d drains, %0d odd beats, %0d held copies, reloads %0d %0d %0d %0d",
+           drains,
+           odd_beats,
+           held_copies,
+           reloads[FMT_INT8],
+           reloads[FMT_INT4],
+           reloads[FMT_E4M3],
+           reloads[FMT_E5M2]
+           ));
+    end
     $display(
         "%0d ops checked, %0d chained, %0d store slots, %0d zero first K-slices, %0d zero steps",
         checks_done, stim.chained_ops, stim.store_slots, stim.zero_first_ops, stim.zero_step_ops);
+    $display("%0d drains, %0d held copies, reloads INT8 %0d INT4 %0d E4M3 %0d E5M2 %0d", drains,
+             held_copies, reloads[FMT_INT8], reloads[FMT_INT4], reloads[FMT_E4M3],
+             reloads[FMT_E5M2]);
     $display("RESULT: PASS tb_arr");
     $finish;
   end
