@@ -119,9 +119,34 @@ module mxu_arr
       i_arr_ctl.chain_start
   ));
 
-  // Drains are at least one op apart, so the two beats never overlap the next drain.
-  a_drain_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain.valid |-> !g_pair[0].beat1_r);
+  // Drain beats of every pair and column
+  for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair_check
+    // Drains are at least one op apart, so the two beats never overlap the next drain.
+    a_drain_spacing :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_drain.valid |-> !g_pair[pair].beat1_r);
+
+    a_beat1_after_drain :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) g_pair[pair].beat1_r == ($past(
+        i_drain.valid
+    ) && $past(
+        i_rst_n
+    )));
+
+    for (genvar col = 0; col < COLS; col++) begin : g_col_check
+      a_bus_even_row :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !g_pair[pair].beat1_r |-> o_drain_bus[pair][col] == pe_out[2*pair][col]);
+
+      // Step 0 of the next op can change the odd row at the end of the drain cycle, and
+      // the copy must still carry the row as it was drained.
+      a_bus_odd_row :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          g_pair[pair].beat1_r |-> o_drain_bus[pair][col] == $past(
+          pe_out[2*pair+1][col]
+      ));
+    end
+  end
 
   // A chain continues only straight behind an INT op of the same format.
   a_chain_back_to_back :
