@@ -327,25 +327,41 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
      - reset under traffic with old responses still arriving, an op offered in the first cycle
        after reset
    * - drain_reuse
-     - MMAs 16 cycles apart that each drain (FP, and INT into alternating C tiles), then every C
-       tile read back
-     - every drain register loaded again 16 cycles after its last use, both beats in their own
-       C rows (DR-13)
+     - rounds of MMAs issued exactly 16 cycles apart, each C tile read back by READC or STORE
+       after the round: per format, one op on each C tile and then C0 again, INT8 and INT4 chains
+       whose drains fall 16 cycles apart, and a round of mixed formats. Operands are drawn so that
+       no two rows of a result column are equal.
+     - every drain register loaded again 16 cycles after its last use, both beats written to
+       their own C rows (DR-13)
    * - reset_beat0, reset_beat1
-     - reset asserted in beat 0 (t+18) or beat 1 (t+19) of a drain, then FFLAGS read, C reloaded
-       and an MMA run on it
-     - reset in the middle of a drain: no flag from the cut drain and a correct next drain
-       (DR-13)
+     - reset asserted in beat 0 (t+18) or beat 1 (t+19) of an INT8 drain, with a LOAD whose
+       responses (one faulted) arrive after reset and an MMA, a STORE and a READC queued, then a
+       program offered from the first cycle after reset: every CSR read, ZERO C1, LOAD C2, an
+       INT8 chain on C1 and an INT4 op on C2, C1 read, C2 stored and FFLAGS read
+     - CSRs at their reset values, no trap or flag from the cut drain or from dropped responses,
+       ``i_mem_idle`` honoured, a correct next drain (DR-13)
    * - flush_chain_int8, flush_chain_e4m3
-     - a flush in each cycle of a back-to-back pair of MMAs into one C, one run per cycle, in
-       INT8 (a chain) and in E4M3
-     - the second op runs once, whether the flush caught it or not, and the first op drains when
-       the chain is cut, by C and the issued reports (DR-17)
+     - two MMAs on C0 offered back to back, run once without a flush and then once for each
+       flush cycle from the first offer to four cycles past the second issue, with C0 read back
+       after every run
+     - every op reported issued exactly once, nothing issues in the cycle after a flush, a flush
+       in the cycle that selects the second op delays it, and C0 matches the model whether the
+       chain is cut or not (DR-17)
 
-The unit testbenches carry directed drain cases. ``tb_arr`` checks the bus of every pair and
-column against the model pair, row 2p in beat 0 and row 2p+1 in beat 1, with the next op's step 0
-in beat 0 and drains 16 cycles apart. ``tb_res`` drives both beats into both halves and checks C
-rows 2p and 2p+1 of every tile and the flags, with the odd row's C read in t+19.
+Every drain test checks its C tiles against the reference model and first requires that the
+model knows every word it compares.
+
+The unit testbenches carry directed drain cases:
+
+- ``tb_arr`` checks every drained op on the bus in both beats against ``mxu_dp_model_pkg``, row
+  2p in beat 0 and row 2p+1 in beat 1 for every pair and column. It runs back-to-back drains in
+  every format with operands whose even and odd rows differ, so a beat that carried the wrong row
+  would be seen, and drains followed at once by step 0 of a chained or a new op. It also runs a
+  gated and a free-running array side by side and compares their cells and buses every cycle.
+- ``tb_res`` drives the bus as the array does, the even rows in t+18 and the odd rows in t+19.
+  It runs two coded back-to-back drains into two tiles, whose words carry their tile, row and
+  column so that a swapped row, pair or half changes the result, with a load row write to another
+  tile in each beat. It ends by reading every row of all four tiles.
 
 Cover points
 ~~~~~~~~~~~~
@@ -448,9 +464,12 @@ The last ``.ci/run`` (``make ci``) ran the 9 unit testbenches and the 49 top-lev
 list at their listed seeds, built with line and user coverage, eight at a time. Every run passed,
 and the known-issues list is empty. ``dv/scripts/cover_points.py`` read the 49 top-level data files
 and found 194 bins, of which 192 were hit and 2 are waived (E4M3 has no infinity). The figures
-below come from that run. The drain tests (``drain_reuse``, ``reset_beat0``, ``reset_beat1``,
-``flush_chain_int8`` and ``flush_chain_e4m3``) and the drain register proofs came after that run
-and have no result here.
+below come from that run. It came before the drain register in ``mxu_arr``, the drain cases of
+``tb_arr`` and ``tb_res``, the five drain tests (``drain_reuse``, ``reset_beat0``, ``reset_beat1``,
+``flush_chain_int8`` and ``flush_chain_e4m3``) and the drain proofs. The five drain tests were
+run one at a time at their listed seeds and passed, and the drain proofs passed in the run given
+under Formal proofs. The result of the full regression on the current design is given in the
+README.
 
 .. list-table::
    :header-rows: 1
@@ -518,7 +537,7 @@ point for the case where no item matches. Expression and toggle coverage are not
 
    * - Figure (``make coverage``)
      - Target
-     - Measured
+     - Measured in the last ``.ci/run``
    * - lines of ``rtl/``
      - at least 90%
      - 100.0% (1,004 of 1,004), 99.8% (1,005 of 1,007) without exclusions
@@ -526,12 +545,16 @@ point for the case where no item matches. Expression and toggle coverage are not
      - at least 90%
      - 100.0% (344 of 344), 99.4% (345 of 347) without exclusions
 
-Every file with points is at 100% of lines and branches after the exclusions. Without them
-``mxu_seq.sv`` has 99.7% of its lines and ``mxu_unpk.sv`` 99.1%. ``mxu_arr.sv`` and the two
-packages have no points. The functions that size the PE tree sit in ``mxu_dp_pkg`` and run only
-at elaboration, so they carry none either. No test was added for coverage, because
-no unit was below 90%. Note that the counts include the shadow logic of the
-sequencer assertions, which is procedural code under ``ifndef SYNTHESIS``.
+In the last ``.ci/run`` every file with points was at 100% of lines and branches after the
+exclusions. Without them ``mxu_seq.sv`` had 99.7% of its lines and ``mxu_unpk.sv`` 99.1%.
+``mxu_arr.sv`` and the two packages had no points. The functions that size the PE tree sit in
+``mxu_dp_pkg`` and run only at elaboration, so they carry none either. No test was added for
+coverage, because no unit was below 90%.
+
+Since that run the drain register has put procedural code into ``mxu_arr.sv``, and the shadow
+model of the sequencer checks has moved from ``mxu_seq.sv`` into ``mxu_seq_checker.sv``. The
+counts include that shadow model, which is procedural code under ``ifndef SYNTHESIS``. The
+figures on the current design are given in the README.
 
 Formal proofs
 -------------
@@ -550,15 +573,38 @@ watched from acceptance to issue. The array harness builds ``mxu_unpk`` and ``mx
 array with 2 K pairs a step (LANES = 2) and keeps a shadow sum of every cell from the raw operand
 bytes. Every trace starts in reset, and all other inputs are free.
 
-The array harness also carries the drain register proofs, of three properties: in beat 0 the
-bus of every pair and column carries the even row's pair and side data, in beat 1 it carries the
-odd row as it stood in beat 0, and a drain register changes only in a drain cycle.
+The array tasks run under the multiclock flow with one clock edge per solver step, so a depth of
+6 is three clock cycles.
 
-Every proved sequencer property also stands as a concurrent assertion at the end of ``mxu_seq`` or
-``mxu_seq_queue``, so it is checked in ``tb_seq`` and in every top-level test. These RTL twins
-rebuild the expected port traffic from the ports and from the op taken at the queue head, with a
-small shadow model under ``ifndef SYNTHESIS``. Where the harness watches one op chosen by the
-solver, the RTL twins watch the first op accepted while none is watched, then the next.
+The array harness also drives the drain. A drain falls in the cycle after the last step of an op
+whose chain does not continue, under a free enable, so the proofs also see ops that end without a
+drain. The harness keeps its own copy of the odd rows and of their shadow sums from each drain
+cycle, because step 0 of the next op can change both at the end of that cycle. Each drain task
+takes one column (drain0 and drainfp0 column 0, drain1 and drainfp1 column 1) and proves both of
+its cells, its drain register and its bus. The pair checks of the cell tasks are proved again
+there, so the drained sums rest only on the lemmas of those tasks. The INT tasks assume the lane
+lemma, and the FP tasks the placement and carry-save lemmas with the placed rows cut as in the fp
+tasks.
+
+Every drain task also assumes ``m_drain_spacing`` (no drain in beat 1). The control inputs of the
+harness are free and need not step in order, so without it two drains could fall in adjacent
+cycles. The sequencer never drives that, and ``a_drain_spacing`` in ``mxu_arr`` and
+``s_drain_spacing`` in the harness simulation check it. The cover task drain_cover instead
+assumes that ops step in order, as the sequencer drives them.
+
+The clock gate of the drain register only saves power. Beat 1 always follows the drain cycle, so a
+copy loaded in every cycle would put the same value on the bus, and no test or proof can tell the
+two apart.
+
+Every proved sequencer property also stands as a concurrent assertion in the RTL, so it is checked
+in ``tb_seq``, in the sequencer harness simulation and in every top-level test. The twins of the
+queue properties sit at the end of ``mxu_seq_queue``. The others sit in ``mxu_seq_checker``, with
+the small shadow model from which they rebuild the expected port traffic out of the ports and the
+op taken at the queue head. A bind statement places the checker in every ``mxu_seq``. It is
+compiled out under ``SYNTHESIS``, so synthesis, ``make gl`` and ``make pnr`` never read it, and
+the seq proof tasks do not read it either. ``mxu_seq`` keeps its own handshake and state
+assertions. Where the harness watches one op chosen by the solver, the RTL twins watch the first
+op accepted while none is watched, then the next.
 
 Proof list
 ~~~~~~~~~~
@@ -573,36 +619,37 @@ Proof list
      - Simulation twin
    * - the queue pointers, count and watched-op slot agree (``f_queue_consistent``)
      - seq queue_prove
-     - k-induction, length 6
+     - k-induction, depth 6
      - proved
      - ``s_queue_consistent``, and ``a_pointers_agree``, ``a_watched_entry_live`` and
        ``a_watched_entry_popped`` in ``mxu_seq_queue``
    * - the watched op issues once, after exactly the ops accepted ahead of it, with its own fields
        (``f_in_order``, ``f_watch_fields``)
      - seq queue_prove
-     - k-induction, length 6
+     - k-induction, depth 6
      - proved
      - ``s_watched_once``, ``s_watched_not_passed``, and ``a_in_order`` and
-       ``a_watched_fields`` in ``mxu_seq``
+       ``a_watched_fields`` in ``mxu_seq_checker``
    * - nothing is lost or doubled, because the queue count equals the accepted ops less those
        issued or flushed, and ready follows the count (``f_count``, ``f_ready``)
      - seq queue_prove
-     - k-induction, length 6
+     - k-induction, depth 6
      - proved
-     - ``s_count``, and ``a_count`` and ``a_ready`` in ``mxu_seq``
+     - ``s_count``, and ``a_count`` and ``a_ready`` in ``mxu_seq_checker``
    * - no array, C row, drain or ZERO access sees a tile with a write in flight
        (``f_arr_read``, ``f_crow_read``, ``f_drain_read``, ``f_zero``)
      - seq order_prove
      - PDR, unbounded
      - proved
      - ``s_arr_read``, ``s_crow_read``, ``s_drain_read``, ``s_zero``, and ``a_arr_read``,
-       ``a_crow_read``, ``a_drain_read`` and ``a_zero`` in ``mxu_seq``
+       ``a_crow_read``, ``a_drain_read`` and ``a_zero`` in ``mxu_seq_checker``
    * - a LOAD or STORE is sent only when the memory order allows it (``f_load_cmd``,
        ``f_store_cmd``)
      - seq order_prove
      - PDR, unbounded
      - proved
-     - ``s_load_cmd``, ``s_store_cmd``, and ``a_load_cmd`` and ``a_store_cmd`` in ``mxu_seq``
+     - ``s_load_cmd``, ``s_store_cmd``, and ``a_load_cmd`` and ``a_store_cmd`` in
+       ``mxu_seq_checker``
    * - every issued op uses the array, drain, C row, result, memory, ZERO and CSR ports in its
        fixed slots (drain at t+18, result at t+1) and in no other cycle (``f_arr_slot``,
        ``f_arr_ctl``, ``f_drain``, ``f_crow_slot``, ``f_crow``, ``f_result``, ``f_mem_cmd``,
@@ -613,7 +660,8 @@ Proof list
      - ``s_array_start``, ``s_array_steps``, ``s_array_no_stray``, ``s_array_stop``,
        ``s_drain_slot``, ``s_drain_fields``, ``s_crow``, ``s_crow_slot``, ``s_result``,
        ``s_commands``, and ``a_arr_slot``, ``a_arr_ctl``, ``a_drain``, ``a_crow_slot``,
-       ``a_crow``, ``a_result``, ``a_mem_cmd``, ``a_zero_cmd`` and ``a_csr_cmd`` in ``mxu_seq``
+       ``a_crow``, ``a_result``, ``a_mem_cmd``, ``a_zero_cmd`` and ``a_csr_cmd`` in
+       ``mxu_seq_checker``
    * - five sequencer cover points, among them a chained op that drains once
      - seq cover
      - cover, depth 40
@@ -621,22 +669,50 @@ Proof list
      - event counts of ``tb_fv_seq``
    * - the INT pair of every cell equals the product sum modulo 2^32 (``f_pair_exact``)
      - arr cell00 to cell11, pe_prove (1x1)
-     - k-induction, length 6
+     - k-induction, depth 6
      - proved
      - ``s_pair_exact``, ``s_pair_loads``, ``s_pair_adds``, ``s_pair_holds``, and
        ``a_pair_exact`` in ``mxu_pe``
    * - every 3:2 level of the window tree and both accumulator levels keep the sum of their rows
        modulo 2^WIN_W, for any rows (``f_csa_exact``)
      - arr csa_prove
-     - k-induction, length 1
+     - k-induction, depth 1
      - proved
      - ``s_csa_exact``
    * - the pair of every cell in E4M3 and E5M2 equals the placed product sum modulo 2^WIN_W
        (``f_pair_fp_exact``)
      - arr fp00 to fp11
-     - k-induction, length 6
+     - k-induction, depth 6
      - proved
      - ``s_pair_fp_exact``, and ``a_pair_exact`` in ``mxu_pe``
+   * - in every cycle but beat 1 the bus of each pair of the column carries the even row's pair
+       and side data, in beat 1 it carries the odd row as it stood in the drain cycle, and the
+       beat 1 flag of every pair follows the drain cycle (``f_drain_even``, ``f_drain_odd``,
+       ``f_drain_beat1``)
+     - arr drain0, drain1, drainfp0, drainfp1
+     - k-induction, depth 6
+     - proved
+     - ``s_drain_even``, ``s_drain_odd``, ``s_drain_beat1``, and ``a_bus_even_row``,
+       ``a_bus_odd_row`` and ``a_beat1_after_drain`` in ``mxu_arr``
+   * - both INT pairs of the column are exact, and the bus sum equals the even row's shadow sum
+       in beat 0 and the odd row's shadow sum from the drain cycle in beat 1, modulo 2^32
+       (``f_pair_exact``, ``f_drain_exact``)
+     - arr drain0, drain1
+     - k-induction, depth 6
+     - proved
+     - ``s_pair_exact``, ``s_drain_exact``
+   * - the same in E4M3 and E5M2 modulo 2^WIN_W (``f_pair_fp_exact``, ``f_drain_fp_exact``)
+     - arr drainfp0, drainfp1
+     - k-induction, depth 6
+     - proved
+     - ``s_pair_fp_exact``, ``s_drain_fp_exact``
+   * - three drain cover points: the odd cells of an INT and of an FP op move on while the copy
+       holds (``c_drain_next_int``, ``c_drain_next_fp``), and a second drain one op later reloads
+       the copy with a new value (``c_drain_reuse``)
+     - arr drain_cover
+     - cover, depth 80
+     - all reached
+     - event counts of ``tb_fv_arr``
    * - three array cover points: an INT4 chain, a gated step, an FP product placed 48 bits up or
        more
      - arr cover
@@ -644,10 +720,9 @@ Proof list
      - all reached
      - event counts of ``tb_fv_arr``
 
-Every task in the table passed in the last run of ``time make formal``, which took 3 min 51 s of
-wall time on the shared 8-core machine while other jobs raised its load average from 8 to 23. An
-earlier run of the same tasks at a load average of 25 to 38 took 14 min 53 s, most of it in the
-sequencer cover task, which needs about 100 seconds alone.
+``make formal`` has 22 items: the 20 tasks of the table and the two harness simulations. The last
+run, with ``FORMAL_JOBS=3`` on the shared 8-core machine at a load average near 10, passed 22 of 22
+in 14 min 14 s of wall time. The five drain tasks took 270 to 370 seconds each.
 
 Lemmas
 ~~~~~~
