@@ -179,8 +179,8 @@ Drain and port-timing review
        M4.
      - the wiring count in the Floorplan section of the specification; ``make pnr`` of mxu_arr and
        mxu_res at 4x4; ``drain_reuse``, ``reset_beat0`` and ``reset_beat1``; the ``tb_arr`` and
-       ``tb_res`` directed drain cases; the drain register proofs of ``make formal``;
-       ``latency_22``, ``busy_97`` and ``b2b_same_c`` unchanged
+       ``tb_res`` directed drain cases; the ``make formal`` tasks drain0, drain1, drainfp0,
+       drainfp1 and drain_cover; ``latency_22``, ``busy_97`` and ``b2b_same_c`` unchanged
    * - DR-14
      - Port timing at clock tree synthesis. The flow makes every clock propagated and drops a
        plain latency on a virtual clock. Hold repair then buffers every input bit by about the
@@ -208,7 +208,9 @@ Drain and port-timing review
        at opposite edges, on one shared bus.
      - low
      - The halves are split over row pairs, and with one pair one half is empty.
-     - ``make formal``, and the 2x2 and 4x4 builds of ``make lint`` and ``make elab``
+     - ``make formal`` (``mxu_arr`` at 2x2), ``tb_arr`` and ``tb_res`` built at 2x2 with
+       ``UNIT_SIZE=2`` (run by hand, not in CI), and the 4x4 builds of ``make lint`` and
+       ``make elab``
    * - DR-17
      - A flush in t+15, the cycle that selects a chained MMA into the same C. If the selection
        survives, the re-sent op runs twice. If the selection is cancelled but its chain bit
