@@ -4,8 +4,8 @@ BUILD  ?= build
 
 # SHIPPED BUILDS
 # Each entry is an array size, applied as ROWS = COLS.
-SIZES      := 16 4
-ELAB_SIZES ?= 4
+SIZES      := 16 4 2
+ELAB_SIZES ?= 4 2
 
 VERILATOR ?= verilator
 SLANG     ?= slang
