@@ -29,6 +29,7 @@ module mxu_seq
     // ARRAY AND RESULT STAGE
     output arr_ctl_t o_arr_ctl,
     output drain_t   o_drain,
+    output drain_t   o_drain_next,
     output czero_t   o_czero,
     output crow_rd_t o_crow_rd,
 
@@ -472,6 +473,7 @@ module mxu_seq
   assign o_idle         = idle_r;
   assign o_arr_ctl      = arr_ctl_r;
   assign o_drain        = drain_r[DRAIN_DELAY-1];
+  assign o_drain_next   = drain_r[DRAIN_DELAY-2];
   assign o_czero        = czero_r;
   assign o_crow_rd      = crow_rd_r;
   assign o_mem_cmd      = mem_cmd_r;
@@ -564,6 +566,13 @@ module mxu_seq
 
   a_trap_is_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_trap_valid |=> !o_trap_valid);
+
+  a_drain_next_leads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_drain == $past(
+      o_drain_next
+  ));
 `endif
 
 endmodule

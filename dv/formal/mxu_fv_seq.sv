@@ -160,6 +160,7 @@ module mxu_fv_seq
   logic     idle;
   arr_ctl_t arr_ctl;
   drain_t   drain;
+  drain_t   drain_next;
   czero_t   czero;
   crow_rd_t crow_rd;
   mem_cmd_t mem_cmd;
@@ -186,6 +187,7 @@ module mxu_fv_seq
       .o_idle        (idle),
       .o_arr_ctl     (arr_ctl),
       .o_drain       (drain),
+      .o_drain_next  (drain_next),
       .o_czero       (czero),
       .o_crow_rd     (crow_rd),
       .o_mem_cmd     (mem_cmd),
