@@ -16,7 +16,7 @@ module mxu_res
     /* verilator lint_off UNUSEDSIGNAL */
     input arr_ctl_t                        i_arr_ctl,
     /* verilator lint_on UNUSEDSIGNAL */
-    input drain_t                          i_drain,
+    input drain_t                          i_drain_next,
     input pe_out_t  [ROWS/2-1:0][COLS-1:0] i_drain_bus,
 
     // TILE PORTS
@@ -43,16 +43,30 @@ module mxu_res
   // Beat 1 reads the odd C rows straight from the tile a cycle after the drain. No write
   // to that tile can land in between, because the scoreboard lands older writes before
   // the drain and younger ones after the odd rows are written back.
-  beat_t lane_beat;
-  beat_t beat1_r;
-  beat_t beat2_r;
-  logic  odd_beat;
+  drain_t beat0_r;
+  beat_t  lane_beat;
+  beat_t  beat1_r;
+  beat_t  beat2_r;
+  logic   odd_beat;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat0_r.valid <= 1'b0;
+    end else begin
+      beat0_r.valid <= i_drain_next.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    beat0_r.c_tile <= i_drain_next.c_tile;
+    beat0_r.fmt    <= i_drain_next.fmt;
+  end
 
   assign odd_beat = beat1_r.valid && !beat1_r.odd;
 
-  assign lane_beat.valid = i_drain.valid || odd_beat;
-  assign lane_beat.odd = !i_drain.valid;
-  assign lane_beat.c_tile = i_drain.valid ? i_drain.c_tile : beat1_r.c_tile;
+  assign lane_beat.valid = beat0_r.valid || odd_beat;
+  assign lane_beat.odd = !beat0_r.valid;
+  assign lane_beat.c_tile = beat0_r.valid ? beat0_r.c_tile : beat1_r.c_tile;
 
   // The lanes take three cycles, so the even rows land at the end of t+20 and the odd
   // rows at the end of t+21.
@@ -71,6 +85,39 @@ module mxu_res
     beat1_r.c_tile <= lane_beat.c_tile;
     beat2_r.odd    <= beat1_r.odd;
     beat2_r.c_tile <= beat1_r.c_tile;
+  end
+
+  // LANE CONTROLS
+  // Every pair has its own copy of lane_beat, loaded from the drain a cycle ahead, because
+  // one net from the drain flop into all the lanes and C row selects misses the cycle.
+  // The copies are equal, so they are marked keep like the format copies below.
+  logic    [PAIRS-1:0] lane_valid;
+  logic    [PAIRS-1:0] lane_odd;
+  c_tile_t [PAIRS-1:0] lane_c_tile;
+
+  for (genvar p = 0; p < PAIRS; p++) begin : g_ctl_pair
+    beat_t ctl_r;
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ctl_r.valid <= 1'b0;
+      end else begin
+        ctl_r.valid <= i_drain_next.valid || (ctl_r.valid && !ctl_r.odd);
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      ctl_r.odd <= !i_drain_next.valid;
+      if (i_drain_next.valid) begin
+        ctl_r.c_tile <= i_drain_next.c_tile;
+      end
+    end
+
+    assign lane_valid[p]  = ctl_r.valid;
+    assign lane_odd[p]    = ctl_r.odd;
+    assign lane_c_tile[p] = ctl_r.c_tile;
   end
 
   // LANE FORMAT
@@ -119,9 +166,9 @@ module mxu_res
       ) u_half (
           .i_clk          (i_clk),
           .i_rst_n        (i_rst_n),
-          .i_lane_valid   (lane_beat.valid),
-          .i_lane_odd     (lane_beat.odd),
-          .i_lane_c_tile  (lane_beat.c_tile),
+          .i_lane_valid   (lane_valid[FIRST+:COUNT]),
+          .i_lane_odd     (lane_odd[FIRST+:COUNT]),
+          .i_lane_c_tile  (lane_c_tile[FIRST+:COUNT]),
           .i_lane_fmt     (lane_fmt[FIRST+:COUNT]),
           .i_drain_bus    (i_drain_bus[FIRST+:COUNT]),
           .i_wb_valid     (beat2_r.valid),
@@ -183,15 +230,22 @@ module mxu_res
   logic zero_draining;
 
   // The drained tile is busy from beat 0 to the odd-row write-back
-  assign wr_draining = (i_drain.valid && i_drain.c_tile == i_crow_wr.c_tile)
+  assign wr_draining = (beat0_r.valid && beat0_r.c_tile == i_crow_wr.c_tile)
       || (beat1_r.valid && beat1_r.c_tile == i_crow_wr.c_tile)
       || (beat2_r.valid && beat2_r.c_tile == i_crow_wr.c_tile);
-  assign zero_draining = (i_drain.valid && i_drain.c_tile == i_czero.c_tile)
+  assign zero_draining = (beat0_r.valid && beat0_r.c_tile == i_czero.c_tile)
       || (beat1_r.valid && beat1_r.c_tile == i_czero.c_tile)
       || (beat2_r.valid && beat2_r.c_tile == i_czero.c_tile);
 
   a_drain_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain.valid |-> !beat1_r.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat0_r.valid |-> !beat1_r.valid);
+
+  for (genvar p = 0; p < PAIRS; p++) begin : g_ctl_check
+    a_ctl_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lane_valid[p] == lane_beat.valid && (!lane_beat.valid
+        || (lane_odd[p] == lane_beat.odd && lane_c_tile[p] == lane_beat.c_tile)));
+  end
 
   a_beat_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -201,7 +255,7 @@ module mxu_res
   for (genvar p = 0; p < PAIRS; p++) begin : g_fmt_check
     a_fmt_copy :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_drain.valid |-> lane_fmt[p] == i_drain.fmt);
+        beat0_r.valid |-> lane_fmt[p] == beat0_r.fmt);
 
     a_fmt_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) odd_beat |-> $stable(lane_fmt[p]));
@@ -223,7 +277,7 @@ module mxu_res
 
   a_controls_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_drain.valid, i_czero.valid, i_crow_rd.valid, i_crow_wr.valid}
+      {i_drain_next.valid, i_czero.valid, i_crow_rd.valid, i_crow_wr.valid}
   ));
 
   a_fflags_slot :

@@ -16,9 +16,9 @@ module mxu_res_half
     input logic i_rst_n,
 
     // LANE INPUT, BEAT 0 OR BEAT 1
-    input logic                          i_lane_valid,
-    input logic                          i_lane_odd,
-    input c_tile_t                       i_lane_c_tile,
+    input logic    [PAIRS-1:0]           i_lane_valid,
+    input logic    [PAIRS-1:0]           i_lane_odd,
+    input c_tile_t [PAIRS-1:0]           i_lane_c_tile,
     input fmt_e    [PAIRS-1:0]           i_lane_fmt,
     input pe_out_t [PAIRS-1:0][COLS-1:0] i_drain_bus,
 
@@ -45,7 +45,6 @@ module mxu_res_half
   typedef logic [WORD_W-1:0] word_t;
 
   word_t    [N_C_TILES-1:0][HELD_ROWS-1:0][COLS-1:0] words;
-  word_t    [HELD_ROWS-1:0][     COLS-1:0]           lane_tile;
   row_idx_t                                          wr_row;
   row_idx_t                                          rd_row;
 
@@ -54,22 +53,24 @@ module mxu_res_half
 
   // LANES
   // Beat 0 adds the even row of each pair and beat 1 the odd row, both read from the tile
-  // in the lane's own cycle.
+  // in the lane's own cycle. Every pair selects its C row with its own controls.
   logic    [PAIRS-1:0][COLS-1:0] lane_valid;
   word_t   [PAIRS-1:0][COLS-1:0] lane_result;
   fflags_t [PAIRS-1:0][COLS-1:0] lane_fflags;
 
-  assign lane_tile = words[i_lane_c_tile];
-
   for (genvar p = 0; p < PAIRS; p++) begin : g_lane_pair
+    word_t [COLS-1:0] pair_c;
+
+    assign pair_c = i_lane_odd[p] ? words[i_lane_c_tile[p]][2*p+1] : words[i_lane_c_tile[p]][2*p];
+
     for (genvar c = 0; c < COLS; c++) begin : g_lane_col
       mxu_res_lane u_lane (
           .i_clk   (i_clk),
           .i_rst_n (i_rst_n),
-          .i_valid (i_lane_valid),
+          .i_valid (i_lane_valid[p]),
           .i_fmt   (i_lane_fmt[p]),
           .i_pe    (i_drain_bus[p][c]),
-          .i_c     (i_lane_odd ? lane_tile[2*p+1][c] : lane_tile[2*p][c]),
+          .i_c     (pair_c[c]),
           .o_valid (lane_valid[p][c]),
           .o_result(lane_result[p][c]),
           .o_fflags(lane_fflags[p][c])

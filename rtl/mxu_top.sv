@@ -45,6 +45,7 @@ module mxu_top
   arr_ctl_t trf_arr_ctl;
   arr_ctl_t unpk_arr_ctl;
   drain_t seq_drain;
+  drain_t seq_drain_next;
   czero_t seq_czero;
   crow_rd_t seq_crow_rd;
   crow_rd_data_t res_crow_rd_data;
@@ -93,6 +94,7 @@ module mxu_top
       .o_idle        (o_idle),
       .o_arr_ctl     (seq_arr_ctl),
       .o_drain       (seq_drain),
+      .o_drain_next  (seq_drain_next),
       .o_czero       (seq_czero),
       .o_crow_rd     (seq_crow_rd),
       .o_mem_cmd     (seq_mem_cmd),
@@ -162,7 +164,7 @@ module mxu_top
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_arr_ctl     (unpk_arr_ctl),
-      .i_drain       (seq_drain),
+      .i_drain_next  (seq_drain_next),
       .i_drain_bus   (arr_drain_bus),
       .i_czero       (seq_czero),
       .i_crow_rd     (seq_crow_rd),
