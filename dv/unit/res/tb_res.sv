@@ -42,7 +42,7 @@ module tb_res #(
   logic                                clk;
   logic                                rst_n;
   arr_ctl_t                            arr_ctl;
-  drain_t                              drain;
+  drain_t                              drain_next;
   pe_out_t       [PAIRS-1:0][COLS-1:0] drain_bus;
   czero_t                              czero;
   crow_rd_t                            crow_rd;
@@ -57,7 +57,7 @@ module tb_res #(
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_arr_ctl     (arr_ctl),
-      .i_drain       (drain),
+      .i_drain_next  (drain_next),
       .i_drain_bus   (drain_bus),
       .i_czero       (czero),
       .i_crow_rd     (crow_rd),
@@ -270,9 +270,9 @@ module tb_res #(
 
   task automatic drive_idle();
     arr_ctl = '0;
-    drain = '0;
-    drain.c_tile = c_tile_t'($urandom);
-    drain.fmt = fmt_e'($urandom);
+    drain_next = '0;
+    drain_next.c_tile = c_tile_t'($urandom);
+    drain_next.fmt = fmt_e'($urandom);
     czero = '0;
     crow_rd = '0;
     crow_wr = '0;
@@ -302,10 +302,7 @@ module tb_res #(
 
     // Drain: snapshot the tile as it stands now
     if (drain_now) begin
-      drain.valid = 1'b1;
       flight = plan;
-      drain.c_tile = flight.tile;
-      drain.fmt = flight.fmt;
       fflags_seen = '0;
       drains++;
       for (int r = 0; r < ROWS; r++) begin
@@ -328,6 +325,13 @@ module tb_res #(
         plan_directed(cycle + PERIOD, SECOND_TILE, FMT_INT4);
         directed_chain = 1'b0;
       end
+    end
+
+    // Drain announced a cycle ahead, as the sequencer does
+    if (plan.active && cycle == plan.cycle - 1) begin
+      drain_next.valid = 1'b1;
+      drain_next.c_tile = plan.tile;
+      drain_next.fmt = plan.fmt;
     end
 
     // Drain bus, the even row of each pair in the drain cycle and the odd row next

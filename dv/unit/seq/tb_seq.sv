@@ -65,6 +65,7 @@ module tb_seq;
   logic       idle;
   arr_ctl_t   arr_ctl;
   drain_t     drain;
+  drain_t     drain_next;
   czero_t     czero;
   crow_rd_t   crow_rd;
   mem_cmd_t   mem_cmd;
@@ -99,6 +100,7 @@ module tb_seq;
       .o_idle        (idle),
       .o_arr_ctl     (arr_ctl),
       .o_drain       (drain),
+      .o_drain_next  (drain_next),
       .o_czero       (czero),
       .o_crow_rd     (crow_rd),
       .o_mem_cmd     (mem_cmd),
@@ -472,6 +474,13 @@ module tb_seq;
       count_drain++;
       void'(drain_plan.pop_front());
     end
+
+    expected = drain_plan.size() > 0 && drain_plan[0].at == x + 1;
+    if (drain_next.valid !== expected)
+      fail($sformatf("drain_next valid %0d, expected %0d", drain_next.valid, expected));
+    if (expected && (drain_next.c_tile !== drain_plan[0].c_tile
+                     || drain_next.fmt !== drain_plan[0].fmt))
+      fail("drain_next fields");
 
     expected = issue_at == x && memory_op(issue_uop);
     if (mem_cmd.valid !== expected) fail("mem_cmd valid");
