@@ -22,8 +22,8 @@ Block diagram
    LSU port <---> mxu_ldst (address generation, 32 tags, contexts, faults, store buffer) <-> mxu_csr
                    | load rows      ^ store columns     ^ C rows (store), C load rows
                    v                |                   |
-                mxu_trf (8 input tiles, 16 skewed banks) +--> mxu_res (C tiles, CPA, FP32 round, flags)
-                   | A and B K-slices (2 x 16 x 4 B)             ^ 256 carry-save pairs and FP side data
+                mxu_trf (8 input tiles, 16 skewed banks) +--> mxu_res (2 halves: C rows, CPA, FP32 round)
+                   | A and B K-slices (2 x 16 x 4 B)             ^ 8 x 16 drain buses, two beats
                    v                                             |
                 mxu_unpk (decode, Booth encoding, broadcast) --> mxu_arr (16x16 PEs, each with mxu_fpal)
 
@@ -49,13 +49,14 @@ Units
        broadcast registers
    * - mxu_arr
      - 16x16 PEs, each with the Booth partial products of every K pair of a step in one
-       carry-save tree with its accumulator
+       carry-save tree with its accumulator, and the drain register and bus of every row pair
+       and column
    * - mxu_fpal
      - one per PE: lane placement into the exact FP window, exponent maximum, special-value
        sticky bits
    * - mxu_res
-     - drain capture, the single carry-propagate add with C, FP32 normalize and round, flags,
-       the four C tiles
+     - two halves of result lanes, each with the C rows that its lanes write: the single
+       carry-propagate add with C, FP32 normalize and round, flags
    * - mxu_csr
      - CFG, FFLAGS, RESTART, FAULT_INFO, STATUS and ID
 
@@ -83,21 +84,24 @@ format uses the same slots.
    * - t+2 .. t+17
      - mxu_arr performs step s, and the accumulators load at the end of the cycle
    * - t+18
-     - mxu_seq drives ``drain``. Rows 0..7 enter the result lanes straight from the accumulators
-       and the C tile, and mxu_res holds rows 8..15 for one cycle
+     - beat 0. mxu_seq drives ``drain``. The even row 2p of every row pair p leaves on the pair's
+       drain bus straight from its accumulator, and the odd row 2p+1 is copied into the pair's
+       drain register. mxu_res reads C row 2p
+   * - t+19
+     - beat 1. The odd rows leave from the drain registers, and mxu_res reads C row 2p+1
    * - t+18 .. t+20
-     - rows 0..7: C placement and the single carry-propagate add, FP normalize and round,
+     - even rows: C placement and the single carry-propagate add, FP normalize and round,
        write-back at the end of t+20
    * - t+19 .. t+21
-     - rows 8..15 through the same lanes, write-back at the end of t+21
+     - odd rows through the same lanes, write-back at the end of t+21
    * - t+22
      - every row of C and the flags are visible to a STORE, READC or CSRR
 
-The next array op can issue at t+16, so its step 0 runs in t+18 while mxu_res captures the
-previous result. The accumulator register therefore still holds the old result during t+18 and
-needs no shadow copy. Issue to the last readable C row is 22 cycles in every format, which is the
-ceiling, so no stage may be added to this path. A unit that misses timing retimes within its own
-slots.
+The next array op can issue at t+16, so its step 0 runs in t+18, the cycle of beat 0, and its
+accumulators load at the end of t+18. The even row can leave straight from its accumulator in
+t+18, and only the odd row needs a copy, which is taken in t+18 and sent in t+19. Issue to the
+last readable C row is 22 cycles in every format, which is the ceiling, so no stage may be added
+to this path. A unit that misses timing retimes within its own slots.
 
 A STORE of an input tile takes an array slot. It reads the A port in t..t+15 with
 ``arr_ctl.store`` set, and mxu_ldst takes each returned K-slice as one 32-bit column of the
@@ -117,14 +121,22 @@ A signal "in cycle x" is high during cycle x and is taken at the clock edge that
   ``pe_ctl`` carries the per-step valid, load and FP controls in one register copy per PE row,
   because a single flop cannot drive all 256 cells within the cycle.
 - mxu_res takes the format of a drained op from ``arr_ctl`` in its last step (t+17) into one
-  register per lane row, for the same reason. The copies hold through both beats.
-- ``pe`` (mxu_arr to mxu_res): the accumulator registers. In step 0 of an op with
-  ``chain_start`` the accumulator loads the step's products, otherwise it adds them.
-- ``drain`` (mxu_seq to mxu_res): in t+18 of every MMA that is not continued by a chained op.
-  mxu_res reads the C tile as it stands in t+18 (every write that landed by the end of t+17),
-  writes the result back by the end of t+21, and raises ``fflags_set`` for the op's FP flags no
-  later than t+21. Each result lane is three stages deep and serves rows r and r+8 in
-  consecutive cycles, so 8 x COLS lanes cover the tile.
+  register per row pair, for the same reason. The copies hold through both beats.
+- Accumulators (mxu_arr): in step 0 of an op with ``chain_start`` the accumulator loads the
+  step's products, otherwise it adds them.
+- ``drain`` (mxu_seq to mxu_arr and mxu_res): in t+18 of every MMA that is not continued by a
+  chained op. Two drains are always at least 16 cycles apart.
+- ``drain_bus`` (mxu_arr to mxu_res): one bus per row pair p and column, ROWS/2 x COLS in all,
+  each a ``pe_out_t`` of 163 bits (76-bit sum, 76-bit carry, 11 bits of FP side data). In t+18
+  (beat 0) it carries row 2p from its accumulator, and in t+19 (beat 1) the copy of row 2p+1
+  that the drain register took at the end of t+18. In every other cycle it carries row 2p, and
+  mxu_res ignores it.
+- mxu_res reads C row 2p of the drained tile in t+18 (every write that landed by the end of
+  t+17) and C row 2p+1 in t+19. The later read sees the same C, because no write to that tile
+  lands between the op's t+18 and its t+21. Even rows are written back by the end of t+20, odd
+  rows by the end of t+21, and ``fflags_set`` carries the op's FP flags no later than t+21.
+  Each result lane is three stages deep and takes beat 0 and beat 1 of its bus in consecutive
+  cycles, so ROWS/2 x COLS lanes (128 at full size) cover the tile.
 - ``crow_rd`` (mxu_seq to mxu_res): a row read in cycle x sees every write that landed by the end
   of x-1. ``crow_rd_data`` is registered and comes out in x+1.
 - ``czero`` in cycle x clears the tile at the end of x. ``crow_wr`` in cycle x writes the row at
@@ -142,6 +154,27 @@ A signal "in cycle x" is high during cycle x and is taken at the clock edge that
   cleared by the trap pulse.
 - ``csr_cmd`` (mxu_seq to mxu_csr): in the issue cycle. A CSRW takes effect at the end of that
   cycle. CSRR data is registered and comes out in t+1.
+
+Drain and result halves
+-----------------------
+
+The two rows of each row pair (2p, 2p+1) share one drain bus per column, so ROWS/2 buses run
+along every column (8 at full size). The carry-save pair and side data of the odd row load the
+pair's drain register at the end of t+18, and a beat flag of the pair, which is reset, switches
+the bus multiplexer to the register for t+19.
+
+The drain register and the multiplexer sit in mxu_arr beside the pair, not in mxu_pe. The cell
+then stays one macro for all 256 places, and no even-row cell carries an unused register. The
+register takes its clock from ``mxu_clkgate`` with ``drain`` as the enable, so it loads only in
+beat 0 and holds in every other cycle. It holds data only and is not reset.
+
+mxu_res holds its lanes in two halves (``mxu_res_half``, two instances) at opposite edges of the
+array. A half holds the lanes of its row pairs and, for all four C tiles, the C rows that those
+pairs write. The halves are split over row pairs: with P = ROWS/2 pairs, pairs 0 .. P/2-1 (rows 0
+to 7 at full size) are in one half and the rest in the other. At P = 1, the 2x2 proof build, one
+half is empty. Row reads for STORE and READC, ZERO and load row writes reach both halves. The
+result stage keeps no register for beat 1, because the drain registers on the array side take
+that place.
 
 Arithmetic
 ----------
@@ -244,8 +277,136 @@ Storage and reset
   row r of every input tile, at address (tile, row). A row write and a K-slice read of all rows
   each touch every bank once, through a rotator. Each bank is a 1R1W RAM of 128 x 32 bits, kept
   twice (one copy per read port, both written by loads).
-- mxu_res keeps the four C tiles in flops, with the drain and zero ports, a row read port and a
-  separate row write port for load data.
+- mxu_res keeps the four C tiles in flops, split by row over its two halves, with the drain and
+  zero ports, a row read port and a separate row write port for load data.
 - The store buffer in mxu_ldst holds 16 rows of 64 bytes, written by row (C) or by 32-bit column
   (input tiles) and read by row.
 - Reset clears control state only. Tile contents are undefined after reset.
+- A reset in either beat of a drain clears the beat flags and the valid bits of the result lanes,
+  so the cut drain sends no further beat and sets no flag after the reset.
+
+Floorplan
+---------
+
+The drain sets the wiring of the array. At full size the array is 16 x 16 placed copies of the
+mxu_pe abstract, with one result half at each of the two edges that the columns run to. A leaf
+(mxu_pe or mxu_res_lane) routes no signal above M4, so the parent has M5 and M7 (vertical) and M6
+(horizontal) over the leaves. The drain buses and the B broadcast run along the columns on M5 and
+M7, and the A broadcast and the row controls run along the rows on M6. The drain registers, the
+bus multiplexers and the repeaters are placed in a channel beside each pair, because the leaf is
+a hard macro. One pair and column needs 163 flops and 163 multiplexers, about 69 um² of cells,
+which is a channel about 2 um tall at 60% density.
+
+Tracks
+~~~~~~
+
+We count one column at an array edge, where it carries the buses of the four pairs of its half
+and the B broadcast, which runs the full height of the column.
+
+- The pitch comes from the last mxu_pe layout (864.6 um² of cells). The flow sizes the leaf core
+  at the 40% utilization of the layout configuration, and we assume the default square core and
+  1 um core margin. The parent keeps a 2 um halo around each macro.
+- The stock ASAP7 flow routes M2 to M7 and derates every layer to 75% of its tracks. The pitches
+  are those of the platform technology LEF.
+- The power stripes of the parent grid are taken off as they stand, over the whole array: pairs of
+  0.12 um M5 stripes every 2.16 um, and pairs of 0.288 um M6 and M7 stripes every 4.32 um. A
+  pair blocks its own span and the 72 nm wide-metal spacing on each side, which is 10 M5 tracks or
+  13 M6 or M7 tracks. We take the stripes off after the derating, which is the worse order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Arithmetic
+     - Value
+   * - PE core
+     - 864.6 um² / 0.40, square
+     - 46.5 um side
+   * - PE pitch (columns and rows)
+     - 46.5 um + 2 x 1 um margin + 2 x 2 um halo
+     - 52.5 um
+   * - drain wires per column and edge
+     - 4 buses x 163 bits
+     - 652
+   * - B broadcast per column
+     - 4 lanes x 28 bits (``b_lane_t``)
+     - 112
+   * - vertical wires per column and edge
+     - 652 + 112
+     - 764
+   * - usable M5 tracks per column
+     - 52.5 um / 48 nm = 1,094, x 0.75 = 820, less 52.5 / 2.16 x 10 = 243
+     - 577
+   * - usable M7 tracks per column
+     - 52.5 um / 64 nm = 820, x 0.75 = 615, less 52.5 / 4.32 x 13 = 158
+     - 457
+   * - vertical share
+     - 764 / (577 + 457), of which the drain 63% and B 11%
+     - 74%
+   * - horizontal wires per row
+     - 4 lanes x 36 bits (``a_lane_t``) + 3 (``pe_ctl_t``)
+     - 147
+   * - usable M6 tracks per row
+     - 52.5 um / 64 nm = 820, x 0.75 = 615, less 158
+     - 457
+   * - horizontal share
+     - 147 / 457
+     - 32%
+
+The count fits. The drain and the B broadcast take about three quarters of the usable vertical
+tracks, which leaves about 270 tracks per column for the clock tree, the supply vias and the
+wiring of the drain registers. The margin depends on the leaf footprint. A leaf packed at 70%
+has a 41.1 um pitch, and the same wires would then take 94% of the usable tracks, which is too
+much. The leaf therefore keeps its 40% utilization. Should the leaf have to shrink, the drain
+would carry the pair in a narrower redundant form, the sum with one carry per 4-bit block (106
+bits with the side data, 66% of the tracks at 70%), in the same two beats.
+
+Far pair
+~~~~~~~~
+
+The far pair of a half is about 8 pitches (420 um) from its edge. Its path into mxu_res has the
+input budget of a unit port, 20% of the 2.5 ns cycle (500 ps), which must cover the clock to
+output of the accumulator flop or drain register, the bus multiplexer and the wire.
+
+The technology LEF gives pitches but no resistance or capacitance, so we take the per-layer
+figures that the flow uses for its parasitic estimates (the platform's layer RC table) and the
+slow-corner RVT library. We assume a BUFx4 repeater at a 40 ps input slew, with its delay taken
+as linear in load (slope Rd, intercept t0, mean of rise and fall). A segment of length L then
+takes the Elmore delay t0 + Rd (cL + Cin) + 0.38 rcL² + 0.69 rL Cin, and the best L gives the
+delay per mm. Vias, coupling and detours are left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Arithmetic
+     - Value
+   * - M5 wire
+     - layer RC table
+     - 19.3 Ω/um, 0.172 fF/um
+   * - M7 wire
+     - layer RC table
+     - 12.5 Ω/um, 0.147 fF/um
+   * - BUFx4 repeater
+     - slow-corner library, 40 ps input slew
+     - Rd 1.42 kΩ, t0 49 ps, Cin 0.51 fF
+   * - buffered M5
+     - 150 ps per 200 um segment
+     - 0.75 ns/mm
+   * - buffered M7
+     - 157 ps per 270 um segment
+     - 0.59 ns/mm
+   * - far-pair wire on M5
+     - 0.42 mm x 0.75 ns/mm
+     - 315 ps
+   * - source
+     - 101 ps clock to output (DFFHQNx1) + 54 ps multiplexer (AO22x1)
+     - 155 ps
+   * - path to the mxu_res port
+     - 155 + 315 ps, against 500 ps
+     - 470 ps
+
+The far pair fits on M5 with about 30 ps to spare, and on M7 (about 400 ps) with about 100 ps.
+The M5 margin is thin. A leaf at 30% utilization (59.7 um pitch) would take the M5 path to about
+515 ps. No run checks these figures yet, because ``make synth`` has no wires and the 4x4 layout
+has one pair per half, next to its edge.
