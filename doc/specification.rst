@@ -124,8 +124,12 @@ A signal "in cycle x" is high during cycle x and is taken at the clock edge that
   register per row pair, for the same reason. The copies hold through both beats.
 - Accumulators (mxu_arr): in step 0 of an op with ``chain_start`` the accumulator loads the
   step's products, otherwise it adds them.
-- ``drain`` (mxu_seq to mxu_arr and mxu_res): in t+18 of every MMA that is not continued by a
-  chained op. Two drains are always at least 16 cycles apart.
+- ``drain`` (mxu_seq to mxu_arr): in t+18 of every MMA that is not continued by a chained op.
+  Two drains are always at least 16 cycles apart.
+- ``drain_next`` (mxu_seq to mxu_res): the same drain one cycle earlier, in t+17. mxu_res loads
+  it into a central beat register and into one copy of the lane controls per row pair (valid,
+  odd row, C tile), because a single net from mxu_seq cannot reach all 128 lanes and their C
+  row multiplexers in the cycle of beat 0.
 - ``drain_bus`` (mxu_arr to mxu_res): one bus per row pair p and column, ROWS/2 x COLS in all,
   each a ``pe_out_t`` of 163 bits (76-bit sum, 76-bit carry, 11 bits of FP side data). In t+18
   (beat 0) it carries row 2p from its accumulator, and in t+19 (beat 1) the copy of row 2p+1
