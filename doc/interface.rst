@@ -383,6 +383,14 @@ delay, the mean clock arrival at its register and macro clock pins at the slow c
 latency is used because the flow keeps it when it propagates the clocks, where a plain latency on
 a virtual clock would be dropped. No delay is given against a pin inside a unit.
 
+The flow times both corners with one set of constraints, so the port clock carries one latency,
+the slow-corner mean. Every setup check and the input hold check are then exact at the slow
+corner. Output hold binds at the fast corner, where the insertion delay is shorter, so after clock
+tree synthesis the minimum output delay of every output is raised from 0 ps by the gap between the
+slow- and fast-corner means, which makes that check exact at the fast corner. Two checks are
+then lenient by the same gap: output hold at the slow corner and input hold at the fast corner.
+A latency per corner needs one constraint mode per corner, which the stock flow does not set up.
+
 An input delay is the time after the port clock edge at which the input settles at the latest
 (maximum) and changes at the earliest (minimum). The maximum output delay is the time that the
 receiver needs after the port, so the output must settle that long before the next edge. The
