@@ -62,6 +62,9 @@ module mxu_arr
   for (genvar pair = 0; pair < PAIRS; pair++) begin : g_pair
     logic beat1_r;  // odd row on the bus
 
+    // The flags of all pairs are equal, and keep stops synthesis from merging them into one
+    // flop that would drive every bus multiplexer of the array.
+    (* keep *)
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         beat1_r <= 1'b0;
