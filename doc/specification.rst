@@ -307,15 +307,17 @@ Tracks
 We count one column at an array edge, where it carries the buses of the four pairs of its half
 and the B broadcast, which runs the full height of the column.
 
-- The pitch comes from the last mxu_pe layout (864.6 um² of cells). The flow sizes the leaf core
-  at the 40% utilization of the layout configuration, and we assume the default square core and
-  1 um core margin. The parent keeps a 2 um halo around each macro.
+- The pitch comes from the mxu_pe layout of ``make pnr`` (866.7 um² of cells). The flow sizes the
+  leaf core at the 35% utilization of the layout configuration, and we assume the default square
+  core and 1 um core margin. At full size we assume a 2 um halo around each macro, enough for the
+  drain register channel. The 4x4 layout uses an 8 um halo, which is not counted here.
 - The stock ASAP7 flow routes M2 to M7 and derates every layer to 75% of its tracks. The pitches
   are those of the platform technology LEF.
-- The power stripes of the parent grid are taken off as they stand, over the whole array: pairs of
-  0.12 um M5 stripes every 2.16 um, and pairs of 0.288 um M6 and M7 stripes every 4.32 um. A
-  pair blocks its own span and the 72 nm wide-metal spacing on each side, which is 10 M5 tracks or
-  13 M6 or M7 tracks. We take the stripes off after the derating, which is the worse order.
+- The power stripes of the parent grid (the leaf-parent grid of ``make pnr``) are taken off as
+  they stand, over the whole array: pairs of 0.12 um M5 stripes every 5.4 um and pairs of
+  0.288 um M6 stripes every 10.8 um, with no M7 stripes. A pair blocks its own span and the 72 nm
+  wide-metal spacing on each side, which is 10 M5 tracks or 13 M6 tracks. We take the stripes off
+  after the derating, which is the worse order.
 
 .. list-table::
    :header-rows: 1
@@ -324,11 +326,11 @@ and the B broadcast, which runs the full height of the column.
      - Arithmetic
      - Value
    * - PE core
-     - 864.6 um² / 0.40, square
-     - 46.5 um side
+     - 866.7 um² / 0.35, square
+     - 49.8 um side
    * - PE pitch (columns and rows)
-     - 46.5 um + 2 x 1 um margin + 2 x 2 um halo
-     - 52.5 um
+     - 49.8 um + 2 x 1 um margin + 2 x 2 um halo
+     - 55.8 um
    * - drain wires per column and edge
      - 4 buses x 163 bits
      - 652
@@ -339,36 +341,35 @@ and the B broadcast, which runs the full height of the column.
      - 652 + 112
      - 764
    * - usable M5 tracks per column
-     - 52.5 um / 48 nm = 1,094, x 0.75 = 820, less 52.5 / 2.16 x 10 = 243
-     - 577
+     - 55.8 um / 48 nm = 1,162, x 0.75 = 872, less 55.8 / 5.4 x 10 = 103
+     - 769
    * - usable M7 tracks per column
-     - 52.5 um / 64 nm = 820, x 0.75 = 615, less 52.5 / 4.32 x 13 = 158
-     - 457
+     - 55.8 um / 64 nm = 871, x 0.75 = 653, no stripes
+     - 653
    * - vertical share
-     - 764 / (577 + 457), of which the drain 63% and B 11%
-     - 74%
+     - 764 / (769 + 653), of which the drain 46% and B 8%
+     - 54%
    * - horizontal wires per row
      - 4 lanes x 36 bits (``a_lane_t``) + 3 (``pe_ctl_t``)
      - 147
    * - usable M6 tracks per row
-     - 52.5 um / 64 nm = 820, x 0.75 = 615, less 158
-     - 457
+     - 55.8 um / 64 nm = 871, x 0.75 = 653, less 55.8 / 10.8 x 13 = 67
+     - 586
    * - horizontal share
-     - 147 / 457
-     - 32%
+     - 147 / 586
+     - 25%
 
-The count fits. The drain and the B broadcast take about three quarters of the usable vertical
-tracks, which leaves about 270 tracks per column for the clock tree, the supply vias and the
-wiring of the drain registers. The margin depends on the leaf footprint. A leaf packed at 70%
-has a 41.1 um pitch, and the same wires would then take 94% of the usable tracks, which is too
-much. The leaf therefore keeps its 40% utilization. Should the leaf have to shrink, the drain
-would carry the pair in a narrower redundant form, the sum with one carry per 4-bit block (106
-bits with the side data, 66% of the tracks at 70%), in the same two beats.
+The count fits. The drain and the B broadcast take about half of the usable vertical tracks,
+which leaves about 650 tracks per column for the clock tree, the supply vias and the wiring of
+the drain registers. The margin depends on the leaf footprint. A leaf packed at 70% has a
+41.2 um pitch, and the same wires would then take about 73% of the usable tracks. Should the
+count stop fitting, the drain would carry the pair in a narrower redundant form, the sum with one
+carry per 4-bit block (106 bits with the side data), in the same two beats.
 
 Far pair
 ~~~~~~~~
 
-The far pair of a half is about 8 pitches (420 um) from its edge. Its path into mxu_res has the
+The far pair of a half is about 8 pitches (446 um) from its edge. Its path into mxu_res has the
 input budget of a unit port, 20% of the 2.5 ns cycle (500 ps), which must cover the clock to
 output of the accumulator flop or drain register, the bus multiplexer and the wire.
 
@@ -401,16 +402,18 @@ delay per mm. Vias, coupling and detours are left out.
      - 157 ps per 270 um segment
      - 0.59 ns/mm
    * - far-pair wire on M5
-     - 0.42 mm x 0.75 ns/mm
-     - 315 ps
+     - 0.446 mm x 0.75 ns/mm
+     - 335 ps
+   * - far-pair wire on M7
+     - 0.446 mm x 0.59 ns/mm
+     - 263 ps
    * - source
      - 101 ps clock to output (DFFHQNx1) + 54 ps multiplexer (AO22x1)
      - 155 ps
    * - path to the mxu_res port
-     - 155 + 315 ps, against 500 ps
-     - 470 ps
+     - 155 + 335 ps on M5, 155 + 263 ps on M7, against 500 ps
+     - 490 ps, 418 ps
 
-The far pair fits on M5 with about 30 ps to spare, and on M7 (about 400 ps) with about 100 ps.
-The M5 margin is thin. A leaf at 30% utilization (59.7 um pitch) would take the M5 path to about
-515 ps. No run checks these figures yet, because ``make synth`` has no wires and the 4x4 layout
-has one pair per half, next to its edge.
+The far pair fits on M7 with about 80 ps to spare. On M5 it would use 490 ps of its 500 ps, so
+the buses of the far pairs must take M7, and the near pairs take M5. No run checks these figures,
+because ``make synth`` has no wires and the 4x4 layout has one pair per half, next to its edge.

@@ -13,8 +13,8 @@ move through a 64-byte tagged, out-of-order port to the core's load-store unit.
  LSU port <---> mxu_ldst (addr gen, 32 tags, contexts, faults, store buffer) <-> mxu_csr
                  | load rows      ^ store columns     ^ C rows, C load rows
                  v                |                   |
-              mxu_trf (8 input tiles, 16 skewed banks) +--> mxu_res (C tiles, CPA, FP32 round, flags)
-                 | A and B K-slices (2 x 16 x 4 B)            ^ 256 carry-save pairs, FP side data
+              mxu_trf (8 input tiles, 16 skewed banks) +--> mxu_res (2 halves: C rows, CPA, FP32 round)
+                 | A and B K-slices (2 x 16 x 4 B)            ^ 8 x 16 drain buses, two beats
                  v                                            |
               mxu_unpk (decode, Booth encode, broadcast) --> mxu_arr (16x16 mxu_pe, each with mxu_fpal)
 ```
@@ -32,6 +32,9 @@ move through a 64-byte tagged, out-of-order port to the core's load-store unit.
   overlaps the products of the next. MMAs on one C issue every 16 cycles in any format mix.
 - LOAD and STORE of all 12 tiles with a base, a row stride and a start row, up to 32 rows in flight,
   precise faults with a restart row, trap and replay, and flush.
+- The two rows of each row pair share one drain bus per column and leave the array in two beats,
+  the odd row from a register beside the pair, into result lanes in two halves at opposite edges
+  of the array. The specification counts the full-size wiring against the routing tracks.
 - Accumulator clock gating on zero Booth digits, switched by CFG, with identical results and timing.
 - CSRs (ID, CFG, FFLAGS, RESTART, FAULT_INFO, STATUS) and a C register header in
   include/mxu_regs.h.
@@ -52,10 +55,10 @@ run, coverage check, proof task and mutant.
 | target | what it does |
 |---|---|
 | make ci | lint, coverage (which runs the tests), elab, formal and mutants |
-| make lint | Verilator -Wall and slang on the full-size and 4x4 builds |
+| make lint | Verilator -Wall and slang on the full-size, 4x4 and 2x2 builds |
 | make test | every unit testbench and every top-level run of dv/tests/tests.list |
 | make coverage | the runs of make test built with line and user coverage, failing on a failed test, on less than 90% of the lines or branches of rtl/, or on a cover point of the test plan that is neither hit nor waived |
-| make elab | Yosys reads the design at 4x4 and checks for latches, loops, undriven and multiply driven nets |
+| make elab | Yosys reads the design at 4x4 and 2x2 and checks for latches, loops, undriven and multiply driven nets |
 | make formal | SymbiYosys proofs at a 2x2 array, and the same properties as concurrent assertions in Verilator |
 | make mutants | the 30 one-line RTL faults of dv/mutants/mutants.tsv against their unit tests, and the proof of the waived row |
 | make model | the two Murphi models (needs the Debian package rumur), outside CI |
