@@ -9,9 +9,14 @@ export DESIGN_NAME      = $(MXU_UNIT)
 # The leaves take no size, so their runs are named by the unit alone.
 ifneq ($(filter $(MXU_UNIT),mxu_pe mxu_res_lane),)
   export DESIGN_NICKNAME = $(MXU_UNIT)
-  # A leaf routes no signal above M6. Its abstract blocks every layer it uses, and the
-  # parent grid must reach the leaf's M6 power pins through M7.
-  export MAX_ROUTING_LAYER = M6
+  # A leaf routes no signal above M4, so its abstract leaves M5 to M7 to the parent. The
+  # clock also takes M3, because M4 alone runs in one direction only. The top and bottom
+  # pins go on M3 for the same reason.
+  export MAX_ROUTING_LAYER     = M4
+  export MIN_CLK_ROUTING_LAYER = M3
+  export IO_PLACER_V           = M3
+  export PDN_TCL               = $(MXU_ROOT)/syn/pnr/pdn_leaf.tcl
+  export PRE_IO_PLACEMENT_TCL  = $(MXU_ROOT)/syn/pnr/pins_leaf.tcl
 else
   export DESIGN_NICKNAME = $(MXU_UNIT)_$(MXU_SIZE)
 endif
@@ -49,8 +54,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(subst _WC.lib,_BC.lib,$(ADDITIONAL_LIBS))
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY    ?= 0.60
+# A leaf has three signal layers, so its cells are spread thinner.
+MXU_UTILIZATION_mxu_pe       = 35
+MXU_UTILIZATION_mxu_res_lane = 35
+MXU_DENSITY_mxu_pe           = 0.45
+MXU_DENSITY_mxu_res_lane     = 0.45
+export CORE_UTILIZATION ?= $(or $(MXU_UTILIZATION_$(MXU_UNIT)),40)
+export PLACE_DENSITY    ?= $(or $(MXU_DENSITY_$(MXU_UNIT)),0.60)
 
 # Layout shares the machine with simulation builds, so it takes at most MXU_CORES cores.
 MXU_CORES ?= 4
@@ -96,4 +106,9 @@ endif
 ifneq ($(MXU_RAMS)$(MXU_LEAVES),)
   export MACRO_PLACE_HALO = 2 2
   export GDS_ALLOW_EMPTY  = fake.*
+endif
+ifneq ($(MXU_LEAVES),)
+  # The parent places its own cells between the leaves (the drain registers and muxes in
+  # mxu_arr, the C tiles in mxu_res), so the halo leaves a channel of 16 um.
+  export MACRO_PLACE_HALO = 8 8
 endif

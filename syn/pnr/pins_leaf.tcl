@@ -1,0 +1,67 @@
+# Puts each leaf bus on the edge it runs along in the parent.
+
+# PORT BITS
+# Bits are grouped by port name and sorted by index.
+set ports [dict create]
+foreach bterm [[ord::get_db_block] getBTerms] {
+  if { [$bterm getSigType] in {POWER GROUND} } {
+    continue
+  }
+  set name [$bterm getName]
+  regexp {^[^\[]+} $name port
+  dict lappend ports $port $name
+}
+
+proc port_bits { ports names } {
+  set bits {}
+  foreach name $names {
+    if { ![dict exists $ports $name] } {
+      error "pins_leaf: no port $name"
+    }
+    lappend bits {*}[lsort -dictionary [dict get $ports $name]]
+  }
+  return $bits
+}
+
+proc lower_half { bits } {
+  return [lrange $bits 0 [expr { [llength $bits] / 2 - 1 }]]
+}
+
+proc upper_half { bits } {
+  return [lrange $bits [expr { [llength $bits] / 2 }] end]
+}
+
+# EDGES
+switch $::env(DESIGN_NAME) {
+  mxu_pe {
+    # The A operand and the row controls run along the row, the B operand down the
+    # column, and the result leaves at the bottom toward the drain register.
+    set a_bits [port_bits $ports {i_a}]
+    set b_bits [port_bits $ports {i_b}]
+    set controls [port_bits $ports {i_clk i_rst_n i_gate_en i_valid i_load i_fp}]
+    set edges [dict create \
+      left [concat $controls [lower_half $a_bits]] \
+      right [upper_half $a_bits] \
+      top [lower_half $b_bits] \
+      bottom [concat [upper_half $b_bits] [port_bits $ports {o_pe}]]]
+  }
+  mxu_res_lane {
+    # The drain bus and the C word come in at the top, and the result leaves at the bottom.
+    set edges [dict create \
+      top [port_bits $ports {i_clk i_rst_n i_valid i_fmt i_pe i_c}] \
+      bottom [port_bits $ports {o_valid o_result o_fflags}]]
+  }
+  default {
+    error "pins_leaf: no pin sides for $::env(DESIGN_NAME)"
+  }
+}
+
+# Every port must be given an edge, so a new port is not left to the placer.
+set placed [concat {*}[dict values $edges]]
+set all_bits [concat {*}[dict values $ports]]
+if { [llength $placed] != [llength $all_bits] || [llength [lsort -unique $placed]] != [llength $all_bits] } {
+  error "pins_leaf: [llength $placed] pins given an edge, [llength $all_bits] ports"
+}
+dict for {edge bits} $edges {
+  set_io_pin_constraint -pin_names $bits -region $edge:*
+}
