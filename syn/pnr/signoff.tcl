@@ -77,3 +77,14 @@ close $out
 set paths_file $::env(REPORTS_DIR)/7_port_paths.txt
 report_checks -from [all_inputs -no_clocks] -format full_clock_expanded > $paths_file
 report_checks -to [all_outputs] -format full_clock_expanded >> $paths_file
+
+# WORST PATHS
+# The worst setup and hold path of each corner, for reading a missed slack.
+set worst_file $::env(REPORTS_DIR)/7_worst_paths.txt
+set worst [open $worst_file w]
+close $worst
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    report_checks -path_delay $delay -scenes $corner -format full_clock_expanded >> $worst_file
+  }
+}
