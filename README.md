@@ -81,62 +81,68 @@ Targets are the specification's. The test figures come from the runs of the last
 | MMA issue to last C row readable by a STORE or READC | at most 22 cycles | 22 cycles in INT8, INT4, E4M3 and E5M2 | `make coverage`, latency_22 |
 | array busy, 512-op random MMA mix on preloaded tiles | at least 97% | 100.0% | `make coverage`, busy_97 |
 | back-to-back MMAs on one C, every format pair | every 16 cycles | 16 cycles | `make coverage`, b2b_same_c |
+| back-to-back MMAs on different C tiles, drains reusing the drain registers | every 16 cycles | 16 cycles in every format | `make coverage`, drain_reuse |
 | tile load bandwidth, LSU latency uniform 4 to 30 cycles | at least 60 B/cycle | 62.4 B/cycle | `make coverage`, load_bw |
 | double-buffered load and compute loop | none (figure only) | 50.4% array busy, 32.2 B/cycle | `make coverage`, dbuf_stream |
-| tests | all pass | 58 of 58 (9 unit testbenches, 49 top-level runs) | `make coverage` |
-| lines of rtl/ with a coverage point | at least 90% | 100.0% (1,004 of 1,004), 99.8% without exclusions | `make coverage` |
-| branches of rtl/ | at least 90% | 100.0% (344 of 344), 99.4% without exclusions | `make coverage` |
+| tests | all pass | 63 of 63 (9 unit testbenches, 54 top-level runs) | `make coverage` |
+| lines of rtl/ with a coverage point | at least 90% | 100.0% (1,023 of 1,023) with the two listed exclusions | `make coverage` |
+| branches of rtl/ | at least 90% | 100.0% (352 of 352) with the two listed exclusions | `make coverage` |
 | cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` |
-| proof tasks | all proved | 17 of 17 | `make formal` |
+| proof tasks and harness simulations | all pass | 22 of 22 (20 tasks, 2 harness simulations) | `make formal` |
 | mutants | every row killed, at most two waived | 29 killed, 1 waived (m28, proved equivalent) | `make mutants` |
-| .ci/run wall time | about 30 minutes | 8 min 19 s on an idle 8-core machine | `.ci/run` |
-| worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +850.5 ps (TNS 0), hold +44.0 ps | `make synth` |
-| cells, full size | none (plan: about 2 million) | about 3.07 million (PE 6,272, FP lane 7,242) | `make synth` |
+| .ci/run wall time | about 30 minutes | 34 min 35 s, with make gl on one core for its first 21 minutes | `.ci/run` |
+| worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` |
+| cells, full size | none (plan: about 2 million) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops) | `make synth` |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` |
-| cells, 4x4 netlist | none | 234,800 (17,577 flops, 32 RAM black boxes) | `make gl` |
+| cells, 4x4 netlist | none | 227,528 (32 RAM black boxes) | `make gl` |
 
-The same .ci/run took 13 min 57 s while two layout runs used about six of the eight cores.
+That .ci/run printed 119 passed, 0 failed. Its longest step was the full-size coverage build of
+tb_arr (1,040 s).
 
-The `make synth` figures come from its last run, which was before the unit-input hold budget of
-syn/mxu.sdc moved to a reference pin (a change to minimum delays of unit ports only). It was not run
-again. `make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed
-in their own runs and stand in the block run as timing models. The dbuf_stream figure is bounded by
-the port, because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1 KiB in 16 cycles.
+`make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed in
+their own runs and stand in the block run as timing models. Its first run on the drain design
+missed by 97.0 ps on the lane valid of mxu_res, one gate that drove all 128 lanes from the drain
+flop of mxu_seq. mxu_res now takes the drain a cycle early into one copy of the lane controls per
+row pair, and the figures above are from the run after that change. The worst path of the block is
+`i_mem_req_ready` into the tag table of mxu_ldst. The dbuf_stream figure is bounded by the port,
+because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1 KiB in 16 cycles.
 
-`make coverage` runs 9 unit testbenches and 49 top-level runs at fixed seeds from random initial
+`make coverage` runs 9 unit testbenches and 54 top-level runs at fixed seeds from random initial
 state. Twelve of the top-level runs are constrained-random tests (crand_*), which draw micro-ops,
 tile images and the behaviour of the core and LSU models from classes with constraints. Verilator
-places coverage points only in procedural code, so continuous assignments (the array wiring and
-most of the input tile file) are not measured. The two exclusions and their reasons are in
+places coverage points only in procedural code, so continuous assignments (most of the array
+wiring and of the input tile file) are not measured. The two exclusions and their reasons are in
 dv/tests/coverage_exclusions.txt, and the two waived cover bins in dv/tests/cover_waivers.txt.
 
 `make formal` proves at a 2x2 array with 2 K pairs a step and 16 steps. The carry-save pair of every
 cell equals the product sum modulo 2^32 in INT8 and INT4, and the placed product sum modulo 2^WIN_W
-in E4M3 and E5M2 (k-induction). The queue issues in order with nothing lost or doubled
-(k-induction). No read sees a tile with a write in flight, and every issued op runs in its fixed
-slot (PDR, unbounded). k-induction at length 24 closes for the slot properties but not for the
-ordering ones, so PDR proves both. Every proved property also runs as a concurrent assertion in a
-Verilator simulation of the same harness, in the same target, and all but the 3:2 level lemma
-stand as assertions in the RTL, which every test runs. The proof list is in the Formal
-proofs section of the verification plan.
+in E4M3 and E5M2 (k-induction). The drain bus of a column carries the even row's pair in beat 0 and
+the odd row's pair as it stood in the drain cycle in beat 1, so the drained sum is exact under the
+same moduli (k-induction, drain0, drain1, drainfp0 and drainfp1), and a cover task reaches a drain
+whose odd cells move on while the copy holds and a second drain that reloads it. The queue issues in
+order with nothing lost or doubled (k-induction). No read sees a tile with a write in flight, and
+every issued op runs in its fixed slot (PDR, unbounded). Every proved property also runs as a
+concurrent assertion in a Verilator simulation of the same harness, in the same target, and all
+but the 3:2 level lemma stand as assertions in the RTL, which every test runs. The proof list is in
+the Formal proofs section of the verification plan.
 
 `make mutants` applies each row of dv/mutants/mutants.tsv to its own copy of the tree and builds
 and runs the row's unit testbench from that copy. The array and result-stage testbenches are built
 at a 4x4 array and the C++ at -O0, one build per core. Every catching test must first pass on an
 unmutated copy built the same way. A build error or a run past its wall-clock limit is no kill.
-The m28 row changes `<` to `<=` in the C shift clamp of mxu_res_lane, where both branches give a
-shift of 0 at the boundary. It is waived in dv/mutants/waivers.tsv, and its Yosys proof
-(dv/mutants/m28_equiv.ys, equiv_make, equiv_simple and equiv_induct) runs in every `make mutants`
-and fails the target if a cell stays unproven. The drawing rule of dv/mutants/draw.sh puts 15 rows
-in control logic and 15 in the datapath by file and keyword. Read line by line, m10 (the row
-address adder), m12 (an ID field shift) and m14 (a rotator mux, which the rule counts as control
-because the word stage contains tag) are datapath, and m20 (a side-register enable) is control,
-so by that reading 13 rows are in control logic and 17 in the datapath.
+No row's line was removed by the drain work, so the table is unchanged. The m28 row changes `<` to
+`<=` in the C shift clamp of mxu_res_lane, where both branches give a shift of 0 at the boundary.
+It is waived in dv/mutants/waivers.tsv, and its Yosys proof (dv/mutants/m28_equiv.ys, equiv_make,
+equiv_simple and equiv_induct) runs in every `make mutants` and fails the target if a cell stays
+unproven. The drawing rule of dv/mutants/draw.sh puts 15 rows in control logic and 15 in the
+datapath by file and keyword. Read line by line, m10 (the row address adder), m12 (an ID field
+shift) and m14 (a rotator mux, which the rule counts as control because the word stage contains
+tag) are datapath, and m20 (a side-register enable) is control, so by that reading 13 rows are in
+control logic and 17 in the datapath.
 
 `make gl` synthesizes the 4x4 top flat for ASAP7 with the RAM wrapper kept as a black box, and
 runs the netlist in Icarus Verilog with the platform's cell models and the behavioural RAM, from
-unknown state. Synthesis took 655 s with little else on the machine, and the Icarus compile and run
-took 12 s each. `make gl GL_STEPS=rtl` runs the same testbench on the RTL in Verilator.
+unknown state. Its last synthesis took 1,272 s while .ci/run used the other cores, and the Icarus compile and run took 30 s and 27 s. `make gl GL_STEPS=rtl` runs the same testbench on the RTL in Verilator.
 
 `make model` checks the two Murphi models of the memory-port protocol.
 
@@ -145,107 +151,118 @@ took 12 s each. `make gl GL_STEPS=rtl` runs the same testbench on the RTL in Ver
 `make pnr` takes the block to routed layout in the stock OpenROAD flow for ASAP7 ($FLOW_HOME).
 The 4x4 array is past 40,000 cells, so we lay it out unit by unit from one configuration,
 syn/pnr/config.mk, which takes the unit in MXU_UNIT and the array size in MXU_SIZE. Each unit is
-timed with the block SDC (syn/mxu.sdc, as in make synth) at a 2.5 ns clock. A unit port has no
-block-level constraint, so it takes the default unit-port delays of the SDC (20% of the cycle at
-most, 25 ps in and 0 ps out at least).
+timed with the block SDC (syn/mxu.sdc, as in make synth) at a 2.5 ns clock, at the slow (WC) and
+fast (BC) corners.
 
-Inside the block, such a unit input is launched by a flop of a neighbouring unit on the same clock
-tree. Its 25 ps minimum delay is therefore measured from the propagated clock at a register clock
-pin of the unit (the first in name order), so the hold check sees about the same insertion delay
-on both sides. The block ports of mxu_top keep their own values. Note that the flow writes the
-SDC back after every stage, and OpenSTA then keeps one reference pin per port and clock for both
-delays. In layout the 500 ps maximum delay of these inputs is also launched from that pin, which
-makes setup tighter by the insertion delay at the pin.
+Every port delay is given against a virtual clock, port_clock, whose source latency stands for
+the insertion delay of the core's flops on the same tree (Port timing in the interface document).
+A unit port has no block-level constraint, so it takes the unit-port delays of the SDC (20% of
+the cycle at most, 25 ps in and 0 ps out at least). Before clock tree synthesis the latency is a
+100 ps budget. After it, syn/pnr/port_latency.tcl runs in place of the stock repair. It sets the
+unit's own mean insertion delay at the slow corner as the latency, raises the minimum output delay
+by the gap to the fast-corner mean, and then repairs. Each unit's signoff writes one input and one
+output path with the latency, and report.py fails without them.
 
-- mxu_pe (with its mxu_fpal) and mxu_res_lane are laid out alone, with signal routing up to M6.
-  Their abstracts (a LEF and a timing model per corner) are placed as macros in mxu_arr
-  (16 instances) and mxu_res (8 lanes).
-- An abstract blocks every layer the leaf uses over its whole area, so the leaf can only take
-  supply from above. mxu_arr and mxu_res use the grid of syn/pnr/pdn_leaves.tcl, which is the
-  platform grid without its ring plus M7 stripes that connect to the M6 power pins of the leaves.
+- mxu_pe (with its mxu_fpal) and mxu_res_lane are laid out alone with no signal above M4, a power
+  grid of their own up to M4 (syn/pnr/pdn_leaf.tcl) and pins on the edges that face their buses
+  (syn/pnr/pins_leaf.tcl). Their abstracts are placed as macros in mxu_arr (16) and mxu_res (8)
+  with an 8 um halo, so that the parent's own cells (drain registers, C tiles) sit in channels
+  between them. The parent grid (syn/pnr/pdn_leaves.tcl) feeds the leaves' M4 pins from sparse M5
+  stripes and leaves M7 free for signals.
 - mxu_trf places its 32 banks as fakeregfile_32x46 macros through the RAM wrapper of make synth.
 - mxu_seq, mxu_ldst, mxu_unpk and mxu_csr are laid out flat.
 - The reset port is a false path during the floorplan repair, because its net has no buffers
   before placement. The exception is removed before the floorplan SDC is written, so every later
   stage times the reset.
-- Layout takes at most 4 cores (MXU_CORES), and every unit runs on its own copy of rtl/ and syn/.
+- Layout takes at most MXU_CORES cores, and every unit runs on its own copy of rtl/ and syn/.
 
 A unit passes when every net is routed, the router reports no DRC violation, the worst setup and
-hold slack are 0 ps or more at the slow (WC) and fast (BC) corners, and every data port has an
-input or output delay. syn/pnr/report.py prints the figures below from the flow's reports and
-fails on a missing report, an unparsed line or any missed criterion. The cell count and area
-leave out fillers and tap cells, and slacks are in ps.
+hold slack are 0 ps or more at WC and BC, and every data port has an input or output delay.
+syn/pnr/report.py prints the figures below from the flow's reports and fails on a missing report,
+an unparsed line or any missed criterion. The cell count and area leave out fillers and tap cells,
+the port latency is the slow-corner mean insertion delay set after clock tree synthesis, and
+slacks are in ps.
 
-The figures were measured by the run and report scripts of `make pnr` (with 2 or 3 cores each) on
-the units that completed. A complete `make pnr` has not been run. Not every unit was laid out
-with the current scripts:
+The figures were measured this session by the run and report scripts of `make pnr`, one unit at a
+time with one to four cores each. A complete `make pnr` has not been run, and the block is not
+released.
 
-- mxu_csr_4, mxu_unpk_4 and mxu_seq_4 were laid out before the unit-input hold change and have
-  not been run again.
-- mxu_trf_4, mxu_pe and mxu_res_lane were laid out with the current scripts. An earlier run of
-  mxu_pe with routing up to M6 but with the earlier SDC missed WC hold by 0.3 ps on an input path
-  (i_a into u_fpal.o_side), and mxu_arr_4 below placed its abstract.
+| unit | cells | macros | area (um2) | port latency | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | no delay | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| mxu_pe | 7,101 | 0 | 866.7 | 216.4 | +603.5 | +105.8 | +1254.8 | +39.2 | 0 | 0 | 0 | pass |
+| mxu_res_lane | 6,995 | 0 | 858.8 | 138.7 | +277.1 | +81.9 | +1110.5 | +0.9 | 0 | 0 | 0 | pass |
+| mxu_csr_4 | 304 | 0 | 40.0 | 85.8 | +1469.5 | +54.9 | +1581.9 | +15.9 | 0 | 0 | 0 | pass |
+| mxu_unpk_4 | 9,971 | 0 | 1,248.6 | 162.1 | +883.3 | +85.4 | +1382.5 | -15.9 | 0 | 0 | 0 | fail (BC hold) |
 
-| unit | cells | macros | area (um2) | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | no delay | result |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| mxu_csr_4 | 319 | 0 | 41.1 | +1555.4 | +11.1 | +1667.7 | +19.8 | 0 | 0 | 0 | pass |
-| mxu_pe | 7,092 | 0 | 864.6 | +652.5 | +71.7 | +1387.1 | +41.5 | 0 | 0 | 0 | pass |
-| mxu_res_lane | 6,985 | 0 | 856.3 | +160.1 | +47.6 | +1017.3 | +23.1 | 0 | 0 | 0 | pass |
-| mxu_unpk_4 | 9,819 | 0 | 1,237.0 | +978.9 | +38.7 | +1502.3 | +17.1 | 0 | 0 | 0 | pass |
-| mxu_seq_4 | 11,005 | 0 | 1,538.8 | +295.7 | +50.7 | +407.2 | +20.5 | 0 | 0 | 0 | pass |
-| mxu_trf_4 | 12,781 | 32 | 4,411.0 | +802.2 | +49.4 | +1433.7 | +7.0 | 0 | 0 | 0 | pass |
+- mxu_res_lane, mxu_csr_4 and mxu_unpk_4 ran before the post-CTS hook raised the minimum output
+  delay by the gap between the corners. Their output hold checks therefore took the slow-corner
+  latency at the fast corner too, which is stricter at both corners than the current constraints.
+  The mxu_unpk_4 miss is such a check (o_a_opnd[225], 146.2 ps against 162.1 ps at BC). It was not
+  run again with the current hook. The first mxu_pe attempt missed the same way (-18.2 ps at BC)
+  and passes with the current hook.
+- The mxu_pe abstract is 51.05 um square, and it blocks M1 to M4 only.
 
-The remaining units were not finished:
+These units did not finish:
 
-- mxu_ldst_4 still stops in clock tree synthesis at the flow's buffer limit (6,422 hold buffers).
-  With the unit inputs launched from the clock tree, the hold violations before repair fall from
-  3,688 to 952 endpoints, and no store buffer endpoint appears in the repair log. Every endpoint the
-  log names is in the response register (rsp_r), which takes i_mem_rsp straight from the block port.
-  That port keeps the 25 ps minimum delay of the LSU response at an ideal clock, while rsp_r sees
-  the clock tree of the unit. Repair took the worst hold slack from -242.7 ps to -29.4 ps before it
-  stopped. The same path exists at block level, so it needs a decision on the block-port hold budget
-  (the clock latency at which the LSU launches) or a change in the RTL. Neither was made here.
-- mxu_arr_4 now passes power grid generation. After clock tree synthesis the worst setup slack is
-  -24.3 ps (WC) and the worst hold slack +2.1 ps (BC). The one failing path runs from i_a_opnd at
-  the unit edge through about 900 ps of long-wire buffers to i_a of g_row[3].g_col[1].u_pe. Its 500
-  ps input delay is launched from the reference pin g_row[0].g_col[0].u_pe/i_clk at 526 ps, 66 ps
-  later than the capturing pin, because of the written-back SDC described above. Global routing ran
-  with overflow for six of its 30 extra iterations and was stopped to free the cores, so the unit
-  was not finished. This run placed the abstract of the earlier mxu_pe run.
-- mxu_res_4 passes power grid generation with the new mxu_res_lane abstract. After clock tree
-  synthesis the worst setup slack is +84.9 ps (WC) and the worst hold slack +0.1 ps (BC). It was
-  started last, and global routing had run with overflow for ten of its 30 extra iterations when
-  it was stopped, so it was not finished.
+- mxu_ldst_4 passed clock tree synthesis with no hold violation and no hold buffer, where the
+  earlier constraints had stopped it at the flow's buffer limit. After global routing the worst
+  slack was +385.6 ps setup and +25.7 ps hold, again with no hold buffer, in 32,083 instances.
+  Detailed routing ended its first pass with 6,311 violations and was stopped in its second pass
+  to free memory for the CI run, so the unit has no final figure. An earlier attempt with the
+  first version of the hook added 4,206 hold buffers on outputs and was killed in detailed routing
+  when the machine ran out of memory.
+- mxu_res_4 (8 lanes of the new abstract, two halves) had no setup or hold violation after clock
+  tree synthesis and no overflow in global routing (M2 at 10.4%). The repair after global routing
+  started from 22 hold endpoints at -17.4 ps. It was in its first pass of detailed routing when it
+  was stopped with the runs above.
+- mxu_arr_4 (16 PE abstracts and the drain registers) had no overflow in global routing (M5 11.7%,
+  M6 11.0%, M7 1.2%), which the single-cycle drain of the earlier design could not reach. The
+  repair after global routing ended at -48.0 ps WC setup on 9 endpoints, worst at
+  g_row[3].g_col[1].u_pe/i_b[33]. The path is the B broadcast from i_b_opnd at the unit edge
+  through six buffers (580 ps) across a 326 um core, into a PE whose timing model needs i_b 1,177
+  ps before the clock. Pins of mxu_arr placed by column and a denser core are the next attempt,
+  and a register at the PE input or a budget of its own for i_b_opnd the fallback. It was stopped
+  with the runs above.
+- mxu_seq_4 and mxu_trf_4 were not laid out with the current scripts. Both passed in the earlier
+  layout with the reference-pin constraints.
 
 ## Known issues
 
 Work that lands with these open items. No test in the suite fails.
 
-- `make pnr` has not passed for every unit, so the block is not released. Two attempts were made at
-  the units that missed (see Layout). mxu_csr, mxu_unpk, mxu_seq, mxu_trf (at 4x4), mxu_pe and
-  mxu_res_lane pass. mxu_ldst stops in clock tree synthesis at -29.4 ps hold on the response
-  register, whose input comes straight from the i_mem_rsp block port. mxu_arr was stopped in global
-  routing with overflow at -24.3 ps WC setup after clock tree synthesis, and mxu_res in global
-  routing with overflow at +84.9 ps WC setup and +0.1 ps BC hold.
-- In unit layout the flow writes the SDC back after each stage, and the reference pin of the
-  unit-input hold budget then also moves the launch of the maximum input delay, which costs mxu_arr
-  its setup slack on i_a_opnd. A separate clock-latency figure for unit inputs would avoid it. It has
-  not been tried.
-- The block-port hold budget assumes an ideal clock at the LSU's launching flops (25 ps minimum
-  input delay). A flop that takes a block input directly, such as the ldst response register,
-  then sees the whole insertion delay of its own clock tree as hold margin to find. The budget
-  should name the LSU's clock latency. It has not been changed.
+- `make pnr` has not passed for every unit, so the block is not released and ID_VERSION stays
+  0x01. mxu_pe, mxu_res_lane and mxu_csr pass. mxu_unpk misses BC hold by 15.9 ps under the
+  earlier hook. mxu_ldst, mxu_res and mxu_arr did not finish (see Layout), and mxu_arr misses WC
+  setup by 48.0 ps after global routing on the B broadcast. mxu_seq and mxu_trf were not laid out
+  again. This is the first attempt at mxu_arr and mxu_res on the two-beat drain.
+- The flow times both corners with one set of constraints, so the port clock carries the
+  slow-corner mean insertion delay, and the minimum output delay is raised by the gap to the
+  fast-corner mean (108 ps in mxu_ldst). Input hold at the fast corner and output hold at the slow
+  corner are then lenient by that gap. A latency per corner needs a constraint mode per corner,
+  which the stock flow does not set up.
+- The last .ci/run took 34 min 35 s, above the half hour, while make gl used one core beside it. The
+  full-size coverage build of tb_arr, which now checks both drain beats of every column, took
+  17 minutes of it.
+- The full-size wiring count and the far-pair delay in the Floorplan section of the specification
+  are estimates. No run checks them, because `make synth` has no wires and the 4x4 layout has one
+  pair per half, next to its edge. The far pairs' buses must take M7, because on M5 the path would
+  use 490 ps of its 500 ps budget.
+- The clock gate of the drain registers saves power only. A copy loaded in every cycle behaves the
+  same, because beat 1 always follows the drain cycle, so no test or proof can tell them apart.
 - The FP32 overflow flag is never set, because no sum of 64 FP8 products can overflow a finite
   FP32 C (see the Arithmetic section of the interface document).
 - `i_mem_req_ready` drives the request register enable and the context updates directly. It is
-  the worst path of the block (+850.5 ps before placement) and would want a skid buffer if the LSU's
+  the worst path of the block (+864.7 ps before placement) and would want a skid buffer if the LSU's
   ready arrives late.
 - The lane and placement lemmas under the carry-save proofs are checked by exhaustive simulation
   of the harness rather than by a solver.
-- Every proved property stands as a concurrent assertion in the RTL (mxu_seq, mxu_seq_queue and
-  mxu_pe) and so runs in every test, except the 3:2 level lemma of the window tree
-  (`f_csa_exact`). Its twin `s_csa_exact` runs only in the Verilator simulation of the array
-  harness, because it states the sum of free rows that the design never feeds on its own.
+- Every proved property stands as a concurrent assertion in the RTL (mxu_seq_checker, which is
+  bound into mxu_seq, mxu_seq_queue, mxu_pe and mxu_arr) and so runs in every test, except the 3:2
+  level lemma of the window tree (`f_csa_exact`). Its twin `s_csa_exact` runs only in the
+  Verilator simulation of the array harness, because it states the sum of free rows that the
+  design never feeds on its own.
+- The 2x2 build (one row pair, one empty result half) is linted and elaborated in CI and proved by
+  make formal at the array, but tb_arr and tb_res at 2x2 were run by hand only.
 - The synthesis flop mapping overstates sequential area, and the macro pin polarities of the
   fakeregfile wrapper are assumed from the Liberty file, which has no function.
 - The FP vectors and the reference model share no code. The generator decodes FP8 with ml-dtypes,
