@@ -726,27 +726,22 @@ module tb_arr #(
   endtask
 
   // Gating must never change what the array holds or drives, in any cycle.
+  function automatic bit outputs_differ(pe_out_t gated, pe_out_t free);
+    return win_t'(gated.sum + gated.carry) !== win_t'(free.sum + free.carry) ||
+        (fp_seen && gated.side !== free.side);
+  endfunction
+
   task automatic check_gating();
     for (int row = 0; row < ROWS; row++) begin
       for (int col = 0; col < COLS; col++) begin
-        win_t gated;
-        win_t free;
-        gated = win_t'(gated_cell[row][col].sum + gated_cell[row][col].carry);
-        free  = win_t'(free_cell[row][col].sum + free_cell[row][col].carry);
-        if (gated !== free || (fp_seen && gated_cell[row][col].side !== free_cell[row][col].side))
-        begin
+        if (outputs_differ(gated_cell[row][col], free_cell[row][col])) begin
           fail($sformatf("gated and free arrays differ at PE(%0d,%0d)", row, col));
         end
       end
     end
     for (int pair = 0; pair < PAIRS; pair++) begin
       for (int col = 0; col < COLS; col++) begin
-        win_t gated;
-        win_t free;
-        gated = win_t'(gated_bus[pair][col].sum + gated_bus[pair][col].carry);
-        free  = win_t'(free_bus[pair][col].sum + free_bus[pair][col].carry);
-        if (gated !== free || (fp_seen && gated_bus[pair][col].side !== free_bus[pair][col].side))
-        begin
+        if (outputs_differ(gated_bus[pair][col], free_bus[pair][col])) begin
           fail($sformatf("gated and free arrays differ on bus (%0d,%0d)", pair, col));
         end
       end
