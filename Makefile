@@ -82,11 +82,13 @@ gl:
 	bash syn/gl/run.sh $(BUILD)/gl/size_$(GL_SIZE) $(GL_SIZE) "$(GL_STEPS)"
 
 # LAYOUT
-# Unit by unit at a 4x4 array, smallest first, and each leaf ahead of the unit that places it.
-PNR_UNITS ?= mxu_csr:4 mxu_pe:4 mxu_arr:4 mxu_res_lane:4 mxu_unpk:4 mxu_seq:4 mxu_trf:4 \
-  mxu_res:4 mxu_ldst:4
+# Unit by unit at a 4x4 array, PNR_JOBS units at once with MXU_CORES cores each: the
+# longest first, and each leaf ahead of the unit that places it.
+PNR_UNITS ?= mxu_ldst:4 mxu_pe:4 mxu_res_lane:4 mxu_arr:4 mxu_res:4 mxu_unpk:4 mxu_seq:4 \
+  mxu_trf:4 mxu_csr:4
+PNR_JOBS ?= 3
 pnr:
-	bash syn/pnr/run.sh $(BUILD)/pnr $(PNR_UNITS)
+	PNR_JOBS=$(PNR_JOBS) bash syn/pnr/run.sh $(BUILD)/pnr $(PNR_UNITS)
 	$(MAKE) gl
 
 clean:

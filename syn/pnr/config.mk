@@ -16,7 +16,6 @@ ifneq ($(filter $(MXU_UNIT),mxu_pe mxu_res_lane),)
   export MIN_CLK_ROUTING_LAYER = M3
   export IO_PLACER_V           = M3
   export PDN_TCL               = $(MXU_ROOT)/syn/pnr/pdn_leaf.tcl
-  export PRE_IO_PLACEMENT_TCL  = $(MXU_ROOT)/syn/pnr/pins_leaf.tcl
 else
   export DESIGN_NICKNAME = $(MXU_UNIT)_$(MXU_SIZE)
 endif
@@ -53,12 +52,22 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # A leaf abstract has a model per corner, so the fast corner swaps in its BC model.
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(subst _WC.lib,_BC.lib,$(ADDITIONAL_LIBS))
 
+# PINS
+# The leaves and the array put each bus on the edge that faces it (syn/pnr/pins.tcl). The
+# array's B operands come in at the top, so the broadcast into the far row runs down one
+# column and not across the core.
+ifneq ($(filter $(MXU_UNIT),mxu_pe mxu_res_lane mxu_arr),)
+  export PRE_IO_PLACEMENT_TCL = $(MXU_ROOT)/syn/pnr/pins.tcl
+endif
+
 # FLOORPLAN AND PLACEMENT
 # A leaf has three signal layers, so its cells are spread thinner.
 MXU_UTILIZATION_mxu_pe       = 35
 MXU_UTILIZATION_mxu_res_lane = 35
 MXU_DENSITY_mxu_pe           = 0.45
 MXU_DENSITY_mxu_res_lane     = 0.45
+# The array is mostly leaf macros, and a denser core shortens the B broadcast to the far row.
+MXU_UTILIZATION_mxu_arr      = 50
 export CORE_UTILIZATION ?= $(or $(MXU_UTILIZATION_$(MXU_UNIT)),40)
 export PLACE_DENSITY    ?= $(or $(MXU_DENSITY_$(MXU_UNIT)),0.60)
 

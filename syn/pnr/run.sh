@@ -3,29 +3,27 @@ set -uo pipefail
 
 out=$(realpath -m "$1")
 shift
+jobs_max=${PNR_JOBS:-1}
 flow_make() {
   make -C "$FLOW_HOME" DESIGN_CONFIG="$src/syn/pnr/config.mk" WORK_HOME="$work" \
     MXU_UNIT="$unit" MXU_SIZE="$size" MXU_MACRO_HOME="$out" MXU_CORES="${MXU_CORES:-4}" "$@"
 }
 
-# UNITS
-# Each argument is a unit with its array size, for example mxu_seq:4. A leaf must come
-# before the unit that places it as a macro.
-failed=""
-names=""
-for spec in "$@"; do
-  unit=${spec%%:*}
-  size=${spec#*:}
-  case $unit in
-    mxu_pe | mxu_res_lane) name=$unit ;;
-    *) name=${unit}_$size ;;
+run_name() {
+  case $1 in
+    mxu_pe | mxu_res_lane) echo "$1" ;;
+    *) echo "${1}_$2" ;;
   esac
-  names+=" $name"
+}
+
+# ONE UNIT
+# Every run lays out its own copy of the sources, so later edits do not mix in. The run
+# leaves its result in status: passed or failed.
+run_unit() {
+  local unit=$1 size=$2 name work src
+  name=$(run_name "$unit" "$size")
   work=$out/$name
   src=$work/src
-
-  # SNAPSHOT
-  # Every run lays out its own copy of the sources, so later edits do not mix in.
   rm -rf "$work"
   mkdir -p "$src"
   cp -r rtl syn "$src/"
@@ -39,13 +37,49 @@ for spec in "$@"; do
     { [[ $unit != mxu_pe && $unit != mxu_res_lane ]] ||
       flow_make generate_abstract > "$work/abstract.log" 2>&1; }; then
     echo "pnr: $name finished $(date '+%T')"
+    echo passed > "$work/status"
   else
     echo "pnr: $name failed $(date '+%T'), see $work"
-    failed+=" $name"
+    echo failed > "$work/status"
   fi
+}
+
+# UNITS
+# Each argument is a unit with its array size, for example mxu_seq:4, and up to PNR_JOBS
+# units run at once in the order given. A unit that places a leaf as a macro starts after
+# the run of that leaf, which must come earlier in the list, has ended.
+declare -A pid_of
+names=""
+for spec in "$@"; do
+  unit=${spec%%:*}
+  size=${spec#*:}
+  name=$(run_name "$unit" "$size")
+  names+=" $name"
+  case $unit in
+    mxu_arr) leaf=mxu_pe ;;
+    mxu_res) leaf=mxu_res_lane ;;
+    *) leaf="" ;;
+  esac
+  if [[ -n $leaf ]]; then
+    if [[ -z ${pid_of[$leaf]:-} ]]; then
+      echo "pnr: $name needs the run of $leaf earlier in the list" >&2
+      exit 2
+    fi
+    wait "${pid_of[$leaf]}"
+  fi
+  while (($(jobs -rp | wc -l) >= jobs_max)); do
+    wait -n
+  done
+  run_unit "$unit" "$size" &
+  pid_of[$name]=$!
 done
+wait
 
 # FIGURES
+failed=""
+for name in $names; do
+  [[ $(cat "$out/$name/status" 2>/dev/null) == passed ]] || failed+=" $name"
+done
 [ -z "$failed" ] || echo "pnr: flow failed for$failed"
 python3 "$(dirname "$0")/report.py" "$out" $names > "$out/report.md"
 status=$?

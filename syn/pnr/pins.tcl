@@ -1,4 +1,4 @@
-# Puts each leaf bus on the edge it runs along in the parent.
+# Puts each bus of a leaf or of the array on the edge that faces where it comes from or goes to.
 
 # PORT BITS
 # Bits are grouped by port name and sorted by index.
@@ -16,7 +16,7 @@ proc port_bits { ports names } {
   set bits {}
   foreach name $names {
     if { ![dict exists $ports $name] } {
-      error "pins_leaf: no port $name"
+      error "pins: no port $name"
     }
     lappend bits {*}[lsort -dictionary [dict get $ports $name]]
   }
@@ -51,8 +51,17 @@ switch $::env(DESIGN_NAME) {
       top [port_bits $ports {i_clk i_rst_n i_valid i_fmt i_pe i_c}] \
       bottom [port_bits $ports {o_valid o_result o_fflags}]]
   }
+  mxu_arr {
+    # The B operands come down the columns from the top, the A operands and every control
+    # along the rows from the left, and the drain buses leave at the bottom toward mxu_res.
+    # The pin placer then picks the place on each edge nearest the leaf pins it feeds.
+    set edges [dict create \
+      left [port_bits $ports {i_clk i_rst_n i_gate_en i_drain i_arr_ctl i_pe_ctl i_a_opnd}] \
+      top [port_bits $ports {i_b_opnd}] \
+      bottom [port_bits $ports {o_drain_bus}]]
+  }
   default {
-    error "pins_leaf: no pin sides for $::env(DESIGN_NAME)"
+    error "pins: no pin sides for $::env(DESIGN_NAME)"
   }
 }
 
@@ -60,7 +69,7 @@ switch $::env(DESIGN_NAME) {
 set placed [concat {*}[dict values $edges]]
 set all_bits [concat {*}[dict values $ports]]
 if { [llength $placed] != [llength $all_bits] || [llength [lsort -unique $placed]] != [llength $all_bits] } {
-  error "pins_leaf: [llength $placed] pins given an edge, [llength $all_bits] ports"
+  error "pins: [llength $placed] pins given an edge, [llength $all_bits] ports"
 }
 dict for {edge bits} $edges {
   set_io_pin_constraint -pin_names $bits -region $edge:*
