@@ -252,9 +252,8 @@ Faults, trap and replay
 
 A response with ``fault`` set marks its row. The data of a faulted LOAD row is not written.
 
-1. A fault response in cycle x starts the fault freeze. An op can still issue in x+1 and x+2, and
-   none issues from x+3 on.
-   Ops that already issued complete.
+1. A fault response in cycle x starts the fault freeze. An op can still issue in x+1, and none
+   issues from x+2 on. Ops that already issued complete.
 2. Each LOAD and STORE reports ``o_done`` with ``fault`` set if any row faulted, ``row`` the lowest
    faulting row and ``cause`` that row's cause. Rows below ``row`` are complete. Rows at or above it
    may or may not have been written. Without a fault, ``row`` and ``cause`` are 0.
