@@ -4,7 +4,7 @@ Abiul-MXU interface
 The MXU has one clock (``i_clk``, rising edge) and one synchronous active-low reset
 (``i_rst_n``). It talks to the core through an issue port and a set of report outputs, and to the
 core's load-store unit (LSU) through a tagged request and response port. Types are those of
-``mxu_pkg``. This document gives everything that can be seen at the ports and registers.
+``mxu_pkg``.
 
 Ports
 -----
@@ -26,7 +26,7 @@ Core side
    * - ``o_uop_ready``
      - out
      - logic
-     - the queue has room; low when the queue is full and in every reset cycle
+     - the queue has room (low when the queue is full and in every reset cycle)
    * - ``i_uop``
      - in
      - ``uop_t``
