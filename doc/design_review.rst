@@ -209,7 +209,7 @@ Drain and port-timing review
      - low
      - The halves are split over row pairs, and with one pair one half is empty.
      - ``make formal`` (``mxu_arr`` at 2x2), ``tb_arr`` and ``tb_res`` built at 2x2 with
-       ``UNIT_SIZE=2`` (run by hand, not in CI), and the 4x4 builds of ``make lint`` and
+       ``UNIT_SIZE=2`` (run by hand, not in CI), and the 2x2 builds of ``make lint`` and
        ``make elab``
    * - DR-17
      - A flush in t+15, the cycle that selects a chained MMA into the same C. If the selection
