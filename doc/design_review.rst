@@ -8,8 +8,9 @@ listed after the first table. The first layout runs then showed that the drain f
 the result stage would not route and that the port delays broke hold at the LSU response register.
 The drain and the port timing were changed, and the change was reviewed once more by a reviewer
 with only the requirements and the plan. Its rows are in the third table. The last column names
-the test or run that covers each row. A test on the known-issues list of the README runs but does
-not yet pass.
+the test or run that covers each row. A test on the known-issues list beside the test list runs
+but does not yet pass. A row covered by ``make pnr`` stays open until the units that it names pass
+that run, and the Layout section of the README gives the state of each unit.
 
 First review
 ------------
@@ -177,10 +178,12 @@ Drain and port-timing review
        accumulator and the odd row in beat 1 from a drain register beside the pair in mxu_arr.
        The result lanes sit in two halves at opposite edges, and the leaves route no signal above
        M4.
-     - the wiring count in the Floorplan section of the specification; ``make pnr`` of mxu_arr and
-       mxu_res at 4x4; ``drain_reuse``, ``reset_beat0`` and ``reset_beat1``; the ``tb_arr`` and
-       ``tb_res`` directed drain cases; the ``make formal`` tasks drain0, drain1, drainfp0,
-       drainfp1 and drain_cover; ``latency_22``, ``busy_97`` and ``b2b_same_c`` unchanged
+     - - the wiring count in the Floorplan section of the specification
+       - ``make pnr`` of mxu_arr and mxu_res at 4x4
+       - ``drain_reuse``, ``reset_beat0`` and ``reset_beat1``
+       - the ``tb_arr`` and ``tb_res`` directed drain cases
+       - the ``make formal`` tasks drain0, drain1, drainfp0, drainfp1 and drain_cover
+       - ``latency_22``, ``busy_97`` and ``b2b_same_c``, unchanged
    * - DR-14
      - Port timing at clock tree synthesis. The flow makes every clock propagated and drops a
        plain latency on a virtual clock. Hold repair then buffers every input bit by about the
@@ -202,7 +205,7 @@ Drain and port-timing review
        M4 so that M5 and M7 carry the drain. If it did not fit, the drain would carry a narrower
        redundant form in the same two beats, never in fewer.
      - the wiring count in the Floorplan section of the specification, from the LEF pitches and
-       the mxu_pe layout footprint; ``make pnr`` of mxu_arr and mxu_res at 4x4
+       the mxu_pe layout footprint, and ``make pnr`` of mxu_arr and mxu_res at 4x4
    * - DR-16
      - The 2x2 proof build has a single row pair. Halves split over rows would put its two rows
        at opposite edges, on one shared bus.
