@@ -5,8 +5,8 @@ We checked the memory-port protocol with two Murphi models before the sequencer 
 were written. Both run under Rumur through ``make model``, which builds each model, compiles the
 generated C with ``-O2 -mcx16`` and runs it. Each model also carries a set of rejected rules
 (constants named ``ALT_*``). The run sets each of them in turn and passes only when every one of
-them gives a counterexample, so every property shown below is known to fail when its rule is
-removed.
+them gives a counterexample, so the checks are known to catch each rejected rule. A check that no
+rejected rule breaks has not been shown to fail.
 
 Message model
 -------------
@@ -115,15 +115,16 @@ Decisions
 - The trap waits until no context is live, no op sits in the issue register and no response is in
   the registered stage.
 - A flush in the trap cycle keeps the freeze. With the core always flushing after it sees the trap,
-  lifting the freeze in that cycle would also pass (32,321 states), but we keep the stricter rule.
+  lifting the freeze in that cycle would also pass (32,321 states in a copy outside ``make
+  model``), but we keep the stricter rule.
 - The oldest fault is chosen by issue order within an epoch, and the epoch ends at the flush after
   the trap.
 - A LOAD completes in the cycle of its last row write. Because the decision reads registered state,
   a completion one cycle earlier would still pass, so the rule leaves a cycle of margin for a
   sequencer that acts on a completion in its own cycle.
 - A STORE keeps its source read-busy until its last response. In these models the memory order
-  rule already holds every LOAD behind an incomplete STORE, and the model gives the same 48,957
-  states without the flag.
+  rule already holds every LOAD behind an incomplete STORE, and a copy of the model without the
+  flag, run outside ``make model``, gives the same 48,957 states.
 
 Counterexamples
 ---------------
