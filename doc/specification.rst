@@ -174,7 +174,7 @@ beat 0 and holds in every other cycle. It holds data only and is not reset.
 
 mxu_res holds its lanes in two halves (``mxu_res_half``, two instances) at opposite edges of the
 array. A half holds the lanes of its row pairs and, for all four C tiles, the C rows that those
-pairs write. The halves are split over row pairs: with P = ROWS/2 pairs, pairs 0 .. P/2-1 (rows 0
+pairs write. The halves are split over row pairs. With P = ROWS/2 pairs, pairs 0 .. P/2-1 (rows 0
 to 7 at full size) are in one half and the rest in the other. At P = 1, the 2x2 proof build, one
 half is empty. Row reads for STORE and READC, ZERO and load row writes reach both halves. The
 result stage keeps no register for beat 1, because the drain registers on the array side take
