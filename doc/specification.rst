@@ -259,6 +259,18 @@ rule below holds, and nothing issues while the fault freeze holds.
 Back-to-back MMAs on one C, in any mix of formats, issue every 16 cycles, because the C hazard
 compares slots. The older op writes C by its t+21, which is before the younger op's t+18.
 
+Targets
+-------
+
+Each target is measured by a top-level test.
+
+- An MMA's last C row is readable by a STORE or READC at most 22 cycles after its issue, in every
+  format (``latency_22``).
+- The array is busy at least 97% of the cycles over a 512-op random mix of dependent and
+  independent MMAs on preloaded tiles (``busy_97``).
+- Tile loads sustain at least 60 bytes a cycle with an LSU latency uniform from 4 to 30 cycles
+  (``load_bw``).
+
 Memory path and faults
 ----------------------
 
