@@ -12,7 +12,7 @@ Testbench
 
 ``tb_top`` holds the clock, the reset, the full-size ``mxu_top`` and an interface whose clocking
 block samples every output just before the clock edge and drives every input one time unit after
-it. One loop in ``mxu_tb_env`` runs once a cycle: it reads the outputs of the cycle that just
+it. One loop in ``mxu_tb_env`` runs once a cycle. It reads the outputs of the cycle that just
 ended, hands them to the models in a fixed order (LSU responses, done reports, issue, LSU request,
 results, the issue handshake, flush, trap) and then plans the inputs of the next cycle. Tests run
 as a second thread that pushes micro-ops and waits on the loop.
@@ -94,11 +94,12 @@ failed call fails the test.
      - INT8 35%, INT4 25%, E4M3 20%, E5M2 20%, for an MMA that does not follow the previous C
      - ``c_fmt_mix``
    * - ``dep``
-     - of MMAs, 25% ``DEP_CHAIN`` (C and format of the previous MMA), 10% ``DEP_FMT_SWITCH`` (its
-       C in another format), 15% ``DEP_READ_LOAD`` (A or B is the tile of the previous LOAD); of
-       LOADs, 30% ``DEP_LOAD_READ`` (into the A or B of the previous MMA or the source of the
-       previous STORE) and 10% ``DEP_C_ACCESS`` (into the C of the previous MMA); of READCs, ZEROs
-       and STOREs, 35% ``DEP_C_ACCESS``. ``DEP_NONE`` excludes every one of these relations.
+     - MMAs take 25% ``DEP_CHAIN`` (C and format of the previous MMA), 10% ``DEP_FMT_SWITCH``
+       (its C in another format) and 15% ``DEP_READ_LOAD`` (A or B is the tile of the previous
+       LOAD). LOADs take 30% ``DEP_LOAD_READ`` (into the A or B of the previous MMA or the source
+       of the previous STORE) and 10% ``DEP_C_ACCESS`` (into the C of the previous MMA). READCs,
+       ZEROs and STOREs take 35% ``DEP_C_ACCESS``. ``DEP_NONE`` excludes every one of these
+       relations.
      - ``c_dep_mix``, ``c_dep_rules``
    * - ``a_tile``, ``b_tile``
      - A = B in 12% of MMAs
@@ -218,7 +219,7 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
      - save and restore of every tile, reserved encodings
    * - reset_mid
      - reset while requests are outstanding, a chain is in the array and a STORE is half sent,
-       with old responses still arriving; an op is offered in the first cycle after reset
+       with old responses still arriving, and an op offered in the first cycle after reset
      - reset in mid-traffic, reset gated on ``i_mem_idle``
    * - latency_22
      - per format, an MMA followed at once and late by a STORE of its C and by a READC of row 15
@@ -404,8 +405,9 @@ data files by ``dv/scripts/cover_points.py``.
      - older op reported done first, younger first
    * - ``cg_flush``
      - every flush
-     - no fault, before the trap, in the trap cycle, after the trap; in an issue cycle, in the
-       cycle after one, with ops queued, with the queue empty; with and without an offered op
+     - fault state (no fault, before the trap, in the trap cycle, after the trap), issue state (in
+       an issue cycle, in the cycle after one, with ops queued, with the queue empty) and offer
+       (with and without an offered op)
    * - ``cg_port``
      - every cycle out of reset
      - op offered to a full queue, request held by backpressure, tags in flight (below 16, 16 to
