@@ -315,8 +315,8 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
      - 300 drawn MMAs, LOADs, STOREs and READCs, no 64-byte stride
      - zero, overlapping, negative and page-crossing strides, bases that wrap at 2^64
    * - crand_dense
-     - 500 drawn MMAs, LOADs, STOREs, READCs and ZEROs with no gaps, a ready LSU and raised
-       dependency shares (chain 40%, C access 60%), two seeds
+     - 500 drawn MMAs, LOADs, STOREs, READCs and ZEROs with no gaps, request ready in at least
+       90% of cycles and raised dependency shares (chain 40%, C access 60%), two seeds
      - slot and hazard timing when most ops depend on the one before
    * - crand_fault_flush
      - 400 drawn ops with faults (6 to 20 per 1000 requests on drawn rows) and random flushes,
