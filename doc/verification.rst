@@ -4,8 +4,8 @@ Abiul-MXU verification plan
 We check the unit at its ports against a transaction-level reference model, written from the
 interface specification without reference to the RTL. The top-level testbench is class-based
 SystemVerilog run in Verilator, with no UVM. Expected values come only from the model or from the
-rules of the interface specification. Unit testbenches exist for the hardest units and are
-described with those units.
+rules of the interface specification. The hardest units also have testbenches of their own,
+listed under Unit testbenches.
 
 Testbench
 ---------
@@ -351,6 +351,47 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
 
 Every drain test checks its C tiles against the reference model and first requires that the
 model knows every word it compares.
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+Each unit testbench runs once in ``make test`` and prints the same closing line as a top-level
+test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Design
+     - Checked against
+   * - ``tb_seq``
+     - ``mxu_seq`` with ``mxu_csr`` and an LSU stand-in
+     - a reference of the issue rules on every output, and directed cases
+   * - ``tb_trf``
+     - ``mxu_trf``
+     - a plain array of rows
+   * - ``tb_ldst``
+     - ``mxu_ldst``
+     - memory and LSU models in random and directed phases with faults, resets and backpressure
+   * - ``tb_arr``
+     - ``mxu_unpk`` and two ``mxu_arr``, one gated and one free-running
+     - ``mxu_dp_model_pkg`` and each other
+   * - ``tb_fpal``
+     - ``mxu_unpk`` and one ``mxu_pe``
+     - ``mxu_dp_model_pkg``, with special values, placement sweeps and random ops
+   * - ``tb_res``
+     - ``mxu_res``
+     - an array model under random tile port traffic and drains
+   * - ``tb_res_lane``
+     - ``mxu_res_lane``
+     - the generated FP8 and INT vectors
+   * - ``tb_model``
+     - the reference model
+     - the generated MMA vectors and the register map
+   * - ``tb_regs``
+     - ``mxu_csr``
+     - ``mxu_pkg`` for every field of the register header, and the header for the values read
+       after reset
 
 The unit testbenches carry directed drain cases:
 
