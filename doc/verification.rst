@@ -503,23 +503,18 @@ data files by ``dv/scripts/cover_points.py``.
 Results
 -------
 
-The last ``.ci/run`` (``make ci``) ran the 9 unit testbenches and the 49 top-level runs of the test
-list at their listed seeds, built with line and user coverage, eight at a time. Every run passed,
-and the known-issues list is empty. ``dv/scripts/cover_points.py`` read the 49 top-level data files
-and found 194 bins, of which 192 were hit and 2 are waived (E4M3 has no infinity). The figures
-below come from that run. It came before the drain register in ``mxu_arr``, the drain cases of
-``tb_arr`` and ``tb_res``, the five drain tests (``drain_reuse``, ``reset_beat0``, ``reset_beat1``,
-``flush_chain_int8`` and ``flush_chain_e4m3``) and the drain proofs. The five drain tests were
-run one at a time at their listed seeds and passed, and the drain proofs passed in the run given
-under Formal proofs. The result of the full regression on the current design is given in the
-README.
+The last ``.ci/run`` (``make ci``, in which ``make coverage`` runs the tests) ran the 9 unit
+testbenches and the 54 top-level runs of the test list at their listed seeds, built with line and
+user coverage, eight at a time. Every run passed, and the known-issues list is empty.
+``dv/scripts/cover_points.py`` read the 54 top-level data files and found 194 bins, of which 192
+were hit and 2 are waived (E4M3 has no infinity). The figures below come from that run.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
+   * - Figure (``make coverage``)
      - Target
-     - Measured
+     - Measured in the last ``.ci/run``
    * - MMA issue to STORE or READC of its C, every format, at once and late
      - 22 cycles at most
      - 22 cycles (latency_22)
@@ -583,21 +578,16 @@ point for the case where no item matches. Expression and toggle coverage are not
      - Measured in the last ``.ci/run``
    * - lines of ``rtl/``
      - at least 90%
-     - 100.0% (1,004 of 1,004), 99.8% (1,005 of 1,007) without exclusions
+     - 100.0% (1,023 of 1,023) after the two exclusions
    * - branches of ``rtl/``
      - at least 90%
-     - 100.0% (344 of 344), 99.4% (345 of 347) without exclusions
+     - 100.0% (352 of 352) after the two exclusions
 
-In the last ``.ci/run`` every file with points was at 100% of lines and branches after the
-exclusions. Without them ``mxu_seq.sv`` had 99.7% of its lines and ``mxu_unpk.sv`` 99.1%.
-``mxu_arr.sv`` and the two packages had no points. The functions that size the PE tree sit in
-``mxu_dp_pkg`` and run only at elaboration, so they carry none either. No test was added for
-coverage, because no unit was below 90%.
-
-Since that run the drain register has put procedural code into ``mxu_arr.sv``, and the shadow
-model of the sequencer checks has moved from ``mxu_seq.sv`` into ``mxu_seq_checker.sv``. The
-counts include that shadow model, which is procedural code under ``ifndef SYNTHESIS``. The
-figures on the current design are given in the README.
+In the last ``.ci/run`` every file with points was therefore at 100% of lines and branches after
+the exclusions. The two packages have no points. The functions that size the PE tree sit in
+``mxu_dp_pkg`` and run only at elaboration, so they carry none either. The counts include the
+shadow model of the sequencer checks in ``mxu_seq_checker.sv``, which is procedural code under
+``ifndef SYNTHESIS``. No test was added for coverage, because no unit was below 90%.
 
 Formal proofs
 -------------
