@@ -562,9 +562,10 @@ exclusion that has no reason or matches no point. A test in the known-issues lis
 before it writes its data is named and left out of the figures.
 
 Exclusions sit in ``dv/tests/coverage_exclusions.txt``, one line each as ``file:line[-line]
-reason``, and remove every point on those lines from both counts. There are two: the
-default arm of the sequencer freeze case, and an if arm in the operand decoder that ends in ``return``. Verilator 5.052 never counts such an
-arm, even when it runs.
+reason``, and remove every point on those lines from both counts. There are two. The default arm
+of the sequencer freeze case cannot be reached, because the four states fill the two-bit encoding
+and the state is reset. The other is an if arm in the operand decoder that leaves through
+``return``, which Verilator 5.052 never counts, even when it runs.
 
 Note that Verilator places points only in procedural code. Continuous assignments, and so the
 array wiring and most of the input tile file, carry none, and a case without a default has no
