@@ -872,12 +872,11 @@ of the flop models, which a zero-delay run does not use. Icarus cannot parse the
    * - Figure
      - Measured by ``make gl``
    * - cells of the 4x4 netlist
-     - 234,800, of which 17,577 flops, 16 clock gates and 32 RAM black boxes (28,932 µm² of
-       cell area without the RAMs)
+     - 227,528, with 32 RAM black boxes
    * - synthesis time
-     - 655 s on the 8-core machine with little else running
+     - 1,272 s while ``.ci/run`` used the other cores
    * - Icarus compile and run
-     - 12 s and 12 s, 2.3 GB at compile
+     - 30 s and 27 s
    * - result
      - RESULT: PASS, every op done and the unit idle 67 cycles after reset
 
