@@ -797,6 +797,13 @@ kept in the same file and are not run by default.
 Running
 -------
 
+``make test`` and ``make coverage`` take these settings from the environment:
+
+- ``JOBS``, the builds and runs at once (every core by default)
+- ``TEST_TIMEOUT``, the limit of one run in seconds (300 by default)
+- ``UNIT_SIZE``, the array size (ROWS = COLS) of ``tb_arr`` and ``tb_res``, full size by default
+- ``CXX_OPT``, the C++ optimization of every build (for example ``-O0``)
+
 The test list gives each test and its seed. A test is built and run from the repository root:
 
 ::
