@@ -41,11 +41,13 @@ move through a 64-byte tagged, out-of-order port to the core's load-store unit.
 
 ## Documents
 
-- doc/specification.rst: the design, pipeline and slot table, chains and issue rules.
-- doc/interface.rst: ports, micro-ops, arithmetic, ordering, faults, reset and registers.
-- doc/design_review.rst: review findings and the tests that cover them.
-- doc/verification.rst: the testbench and the test plan.
-- doc/protocol_model.rst: the Murphi models of the memory-port protocol.
+The documents in doc/ are:
+
+- Abiul-MXU specification, with the design, pipeline and slot table, chains, issue rules and targets.
+- Abiul-MXU interface, with the ports, micro-ops, arithmetic, ordering, faults, reset and registers.
+- Design review, with the review findings and the tests that cover them.
+- Abiul-MXU verification plan, with the testbench and the test plan.
+- Memory-port protocol models, with the Murphi models of the memory-port protocol.
 
 ## Running
 
