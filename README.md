@@ -94,7 +94,7 @@ Targets are the specification's. The test figures come from the runs of the last
 | mutants | every row killed, at most two waived | 29 killed, 1 waived (m28, proved equivalent) | `make mutants` |
 | .ci/run wall time | about 30 minutes | 34 min 35 s, with make gl on one core for its first 21 minutes | `.ci/run` |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` |
-| cells, full size | none (plan: about 2 million) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops) | `make synth` |
+| cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops) | `make synth` |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` |
 | cells, 4x4 netlist | none | 227,528 (32 RAM black boxes) | `make gl` |
 
@@ -132,11 +132,11 @@ the Formal proofs section of the verification plan.
 and runs the row's unit testbench from that copy. The array and result-stage testbenches are built
 at a 4x4 array and the C++ at -O0, one build per core. Every catching test must first pass on an
 unmutated copy built the same way. A build error or a run past its wall-clock limit is no kill.
-No row's line was removed by the drain work, so the table is unchanged. The m28 row changes `<` to
-`<=` in the C shift clamp of mxu_res_lane, where both branches give a shift of 0 at the boundary.
-It is waived in dv/mutants/waivers.tsv, and its Yosys proof (dv/mutants/m28_equiv.ys, equiv_make,
-equiv_simple and equiv_induct) runs in every `make mutants` and fails the target if a cell stays
-unproven. The drawing rule of dv/mutants/draw.sh puts 15 rows in control logic and 15 in the
+The table is unchanged since it was committed, and the old text of every row is still in the
+RTL. The m28 row changes `<` to `<=` in the C shift clamp of mxu_res_lane, where both branches give
+a shift of 0 at the boundary. It is waived in dv/mutants/waivers.tsv, and its Yosys proof
+(dv/mutants/m28_equiv.ys, equiv_make, equiv_simple and equiv_induct) runs in every `make mutants`
+and fails the target if a cell stays unproven. The drawing rule of dv/mutants/draw.sh puts 15 rows in control logic and 15 in the
 datapath by file and keyword. Read line by line, m10 (the row address adder), m12 (an ID field
 shift) and m14 (a rotator mux, which the rule counts as control because the word stage contains
 tag) are datapath, and m20 (a side-register enable) is control, so by that reading 13 rows are in
