@@ -167,16 +167,22 @@ output path with the latency, and report.py fails without them.
 
 - mxu_pe (with its mxu_fpal) and mxu_res_lane are laid out alone with no signal above M4, a power
   grid of their own up to M4 (syn/pnr/pdn_leaf.tcl) and pins on the edges that face their buses
-  (syn/pnr/pins_leaf.tcl). Their abstracts are placed as macros in mxu_arr (16) and mxu_res (8)
+  (syn/pnr/pins.tcl). Their abstracts are placed as macros in mxu_arr (16) and mxu_res (8)
   with an 8 um halo, so that the parent's own cells (drain registers, C tiles) sit in channels
   between them. The parent grid (syn/pnr/pdn_leaves.tcl) feeds the leaves' M4 pins from sparse M5
   stripes and leaves M7 free for signals.
 - mxu_trf places its 32 banks as fakeregfile_32x46 macros through the RAM wrapper of make synth.
+- syn/pnr/pins.tcl also puts the B operands of mxu_arr on its top edge, the A operands and the
+  controls on its left edge and the drain buses on its bottom edge. mxu_arr is laid out at 50%
+  utilization, the leaves at 35% and the other units at 40%.
 - mxu_seq, mxu_ldst, mxu_unpk and mxu_csr are laid out flat.
 - The reset port is a false path during the floorplan repair, because its net has no buffers
   before placement. The exception is removed before the floorplan SDC is written, so every later
   stage times the reset.
-- Layout takes at most MXU_CORES cores, and every unit runs on its own copy of rtl/ and syn/.
+- `make pnr` lays out PNR_JOBS units at once (3 by default), each on at most MXU_CORES cores (4
+  by default) and from its own copy of rtl/ and syn/. The default unit list puts the longest run
+  first and each leaf before the unit that places it, which starts only when the leaf's run has
+  ended.
 
 A unit passes when every net is routed, the router reports no DRC violation, the worst setup and
 hold slack are 0 ps or more at WC and BC, and every data port has an input or output delay.
