@@ -264,8 +264,8 @@ Work that lands with these open items. No test in the suite fails.
   ready arrives late.
 - The lane and placement lemmas under the carry-save proofs are checked by exhaustive simulation
   of the harness rather than by a solver.
-- Every proved property stands as a concurrent assertion in the RTL (mxu_seq_checker, which is
-  bound into mxu_seq, mxu_seq_queue, mxu_pe and mxu_arr) and so runs in every test, except the 3:2
+- Every proved property stands as a concurrent assertion in the RTL (in mxu_seq_queue, mxu_pe,
+  mxu_arr and mxu_seq_checker, which is bound into mxu_seq) and so runs in every test, except the 3:2
   level lemma of the window tree (`f_csa_exact`). Its twin `s_csa_exact` runs only in the
   Verilator simulation of the array harness, because it states the sum of free rows that the
   design never feeds on its own.
