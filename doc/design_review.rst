@@ -2,9 +2,11 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan.
-Each worked concrete cases through it and reported the faults that they could show. The
-Abiul-MXU specification carries every fix below. A second reading of the plan found five more cases,
-listed after the first table. The first layout runs then showed that the drain from the array to
+Each worked concrete cases through it and reported the faults that they could show. Every fix
+below is carried by the Abiul-MXU specification or interface document, except the layout approach
+of DR-11 (Layout section of the README) and the proof build of DR-12 (Formal proofs section of the
+verification plan). A second reading of the plan found five more cases, listed after the first
+table. The first layout runs then showed that the drain from the array to
 the result stage would not route and that the port delays broke hold at the LSU response register.
 The drain and the port timing were changed, and the change was reviewed once more by a reviewer
 with only the requirements and the plan. Its rows are in the third table. The last column names
