@@ -185,11 +185,11 @@ FP8 special values and flags, per output element:
      - none
 
 A product is -0 when it is zero and the signs of its operands differ. A NaN times an infinity is a
-NaN product, not an infinite one. Overflow cannot occur with a finite C, because the largest sum of 64
-FP8 products is below 2^38, far less than half a unit in the last place of any FP32 value near the
-overflow threshold. The OF bit is kept for the register layout and is never set. The flags are sticky bits of
-FFLAGS, the OR over every output element of every FP op. INT ops set no flag. Tile operations never
-trap.
+NaN product, not an infinite one. Overflow cannot occur with a finite C, because the largest sum of
+64 FP8 products is below 2^38, far less than half a unit in the last place of any FP32 value near
+the overflow threshold. The OF bit is kept for the register layout and is never set. The flags are
+sticky bits of FFLAGS, the OR over every output element of every FP op. INT ops set no flag. Tile
+operations never trap.
 
 Issue and completion
 --------------------

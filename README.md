@@ -128,23 +128,24 @@ concurrent assertion in a Verilator simulation of the same harness, in the same 
 but the 3:2 level lemma stand as assertions in the RTL, which every test runs. The proof list is in
 the Formal proofs section of the verification plan.
 
-`make mutants` applies each row of dv/mutants/mutants.tsv to its own copy of the tree and builds
-and runs the row's unit testbench from that copy. The array and result-stage testbenches are built
-at a 4x4 array and the C++ at -O0, one build per core. Every catching test must first pass on an
-unmutated copy built the same way. A build error or a run past its wall-clock limit is no kill.
-The table is unchanged since it was committed, and the old text of every row is still in the
-RTL. The m28 row changes `<` to `<=` in the C shift clamp of mxu_res_lane, where both branches give
-a shift of 0 at the boundary. It is waived in dv/mutants/waivers.tsv, and its Yosys proof
+`make mutants` applies each row of dv/mutants/mutants.tsv to its own copy of the tree and builds and
+runs the row's unit testbench from that copy. The array and result-stage testbenches are built at a
+4x4 array and the C++ at -O0, one build per core. Every catching test must first pass on an
+unmutated copy built the same way. A build error or a run past its wall-clock limit is no kill. The
+table is unchanged since it was committed, and the old text of every row is still in the RTL. The
+m28 row changes `<` to `<=` in the C shift clamp of mxu_res_lane, where both branches give a shift
+of 0 at the boundary. It is waived in dv/mutants/waivers.tsv, and its Yosys proof
 (dv/mutants/m28_equiv.ys, equiv_make, equiv_simple and equiv_induct) runs in every `make mutants`
-and fails the target if a cell stays unproven. The drawing rule of dv/mutants/draw.sh puts 15 rows in control logic and 15 in the
-datapath by file and keyword. Read line by line, m10 (the row address adder), m12 (an ID field
-shift) and m14 (a rotator mux, which the rule counts as control because the word stage contains
-tag) are datapath, and m20 (a side-register enable) is control, so by that reading 13 rows are in
-control logic and 17 in the datapath.
+and fails the target if a cell stays unproven. The drawing rule of dv/mutants/draw.sh puts 15 rows
+in control logic and 15 in the datapath by file and keyword. Read line by line, m10 (the row address
+adder), m12 (an ID field shift) and m14 (a rotator mux, which the rule counts as control because the
+word stage contains tag) are datapath, and m20 (a side-register enable) is control, so by that
+reading 13 rows are in control logic and 17 in the datapath.
 
-`make gl` synthesizes the 4x4 top flat for ASAP7 with the RAM wrapper kept as a black box, and
-runs the netlist in Icarus Verilog with the platform's cell models and the behavioural RAM, from
-unknown state. Its last synthesis took 1,272 s while .ci/run used the other cores, and the Icarus compile and run took 30 s and 27 s. `make gl GL_STEPS=rtl` runs the same testbench on the RTL in Verilator.
+`make gl` synthesizes the 4x4 top flat for ASAP7 with the RAM wrapper kept as a black box, and runs
+the netlist in Icarus Verilog with the platform's cell models and the behavioural RAM, from unknown
+state. Its last synthesis took 1,272 s while .ci/run used the other cores, and the Icarus compile
+and run took 30 s and 27 s. `make gl GL_STEPS=rtl` runs the same testbench on the RTL in Verilator.
 
 `make model` checks the two Murphi models of the memory-port protocol.
 
