@@ -88,7 +88,8 @@ Sizes and results
      - 48,957
      - about 1 s
 
-Both models pass. Compiling the generated C takes longer than the checks themselves.
+Both models pass in ``make model``, which gives the figures above. Compiling the generated C takes
+longer than the checks themselves.
 
 The slot is five cycles because that is the smallest at which the read-busy rule matters. A LOAD's
 first row write comes three cycles after its issue (request, response, write), so with a shorter
