@@ -112,7 +112,8 @@ Decisions
 - A flush cancels the op selected in its cycle. The op would otherwise issue in the next cycle,
   after the core has counted it as discarded, and run twice.
 - The freeze is set from the registered fault response. A decision made in that cycle still issues
-  one cycle later, and the trap waits for it.
+  one cycle later, and the trap waits for it. The sequencer is stricter and makes no decision in
+  that cycle, so its last issue is in the cycle after the fault response.
 - The trap waits until no context is live, no op sits in the issue register and no response is in
   the registered stage.
 - A flush in the trap cycle keeps the freeze. With the core always flushing after it sees the trap,
