@@ -2,14 +2,17 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan.
-Each worked concrete cases through it and reported the faults that they could show. The
-Abiul-MXU specification carries every fix below. A second reading of the plan found five more cases,
-listed after the first table. The first layout runs then showed that the drain from the array to
+Each worked concrete cases through it and reported the faults that they could show. Every fix
+below is carried by the Abiul-MXU specification or interface document, except the layout approach
+of DR-11 (Layout section of the README) and the proof build of DR-12 (Formal proofs section of the
+verification plan). A second reading of the plan found five more cases, listed after the first
+table. The first layout runs then showed that the drain from the array to
 the result stage would not route and that the port delays broke hold at the LSU response register.
 The drain and the port timing were changed, and the change was reviewed once more by a reviewer
 with only the requirements and the plan. Its rows are in the third table. The last column names
-the test or run that covers each row. A test on the known-issues list of the README runs but does
-not yet pass.
+the test or run that covers each row. A test on the known-issues list beside the test list runs
+but does not yet pass. A row covered by ``make pnr`` stays open until the units that it names pass
+that run, and the Layout section of the README gives the state of each unit.
 
 First review
 ------------
@@ -177,10 +180,12 @@ Drain and port-timing review
        accumulator and the odd row in beat 1 from a drain register beside the pair in mxu_arr.
        The result lanes sit in two halves at opposite edges, and the leaves route no signal above
        M4.
-     - the wiring count in the Floorplan section of the specification; ``make pnr`` of mxu_arr and
-       mxu_res at 4x4; ``drain_reuse``, ``reset_beat0`` and ``reset_beat1``; the ``tb_arr`` and
-       ``tb_res`` directed drain cases; the ``make formal`` tasks drain0, drain1, drainfp0,
-       drainfp1 and drain_cover; ``latency_22``, ``busy_97`` and ``b2b_same_c`` unchanged
+     - - the wiring count in the Floorplan section of the specification
+       - ``make pnr`` of mxu_arr and mxu_res at 4x4
+       - ``drain_reuse``, ``reset_beat0`` and ``reset_beat1``
+       - the ``tb_arr`` and ``tb_res`` directed drain cases
+       - the ``make formal`` tasks drain0, drain1, drainfp0, drainfp1 and drain_cover
+       - ``latency_22``, ``busy_97`` and ``b2b_same_c``, unchanged
    * - DR-14
      - Port timing at clock tree synthesis. The flow makes every clock propagated and drops a
        plain latency on a virtual clock. Hold repair then buffers every input bit by about the
@@ -202,14 +207,14 @@ Drain and port-timing review
        M4 so that M5 and M7 carry the drain. If it did not fit, the drain would carry a narrower
        redundant form in the same two beats, never in fewer.
      - the wiring count in the Floorplan section of the specification, from the LEF pitches and
-       the mxu_pe layout footprint; ``make pnr`` of mxu_arr and mxu_res at 4x4
+       the mxu_pe layout footprint, and ``make pnr`` of mxu_arr and mxu_res at 4x4
    * - DR-16
      - The 2x2 proof build has a single row pair. Halves split over rows would put its two rows
        at opposite edges, on one shared bus.
      - low
      - The halves are split over row pairs, and with one pair one half is empty.
      - ``make formal`` (``mxu_arr`` at 2x2), ``tb_arr`` and ``tb_res`` built at 2x2 with
-       ``UNIT_SIZE=2`` (run by hand, not in CI), and the 4x4 builds of ``make lint`` and
+       ``UNIT_SIZE=2`` (run by hand, not in CI), and the 2x2 builds of ``make lint`` and
        ``make elab``
    * - DR-17
      - A flush in t+15, the cycle that selects a chained MMA into the same C. If the selection

@@ -4,7 +4,7 @@ Abiul-MXU interface
 The MXU has one clock (``i_clk``, rising edge) and one synchronous active-low reset
 (``i_rst_n``). It talks to the core through an issue port and a set of report outputs, and to the
 core's load-store unit (LSU) through a tagged request and response port. Types are those of
-``mxu_pkg``. This document gives everything that can be seen at the ports and registers.
+``mxu_pkg``.
 
 Ports
 -----
@@ -26,7 +26,7 @@ Core side
    * - ``o_uop_ready``
      - out
      - logic
-     - the queue has room; low when the queue is full and in every reset cycle
+     - the queue has room (low when the queue is full and in every reset cycle)
    * - ``i_uop``
      - in
      - ``uop_t``
@@ -185,11 +185,11 @@ FP8 special values and flags, per output element:
      - none
 
 A product is -0 when it is zero and the signs of its operands differ. A NaN times an infinity is a
-NaN product, not an infinite one. Overflow cannot occur with a finite C, because the largest sum of 64
-FP8 products is below 2^38, far less than half a unit in the last place of any FP32 value near the
-overflow threshold. The OF bit is kept for the register layout and is never set. The flags are sticky bits of
-FFLAGS, the OR over every output element of every FP op. INT ops set no flag. Tile operations never
-trap.
+NaN product, not an infinite one. Overflow cannot occur with a finite C, because the largest sum of
+64 FP8 products is below 2^38, far less than half a unit in the last place of any FP32 value near
+the overflow threshold. The OF bit is kept for the register layout and is never set. The flags are
+sticky bits of FFLAGS, the OR over every output element of every FP op. INT ops set no flag. Tile
+operations never trap.
 
 Issue and completion
 --------------------
@@ -252,9 +252,8 @@ Faults, trap and replay
 
 A response with ``fault`` set marks its row. The data of a faulted LOAD row is not written.
 
-1. A fault response in cycle x starts the fault freeze. An op can still issue in x+1 and x+2, and
-   none issues from x+3 on.
-   Ops that already issued complete.
+1. A fault response in cycle x starts the fault freeze. An op can still issue in x+1, and none
+   issues from x+2 on. Ops that already issued complete.
 2. Each LOAD and STORE reports ``o_done`` with ``fault`` set if any row faulted, ``row`` the lowest
    faulting row and ``cause`` that row's cause. Rows below ``row`` are complete. Rows at or above it
    may or may not have been written. Without a fault, ``row`` and ``cause`` are 0.

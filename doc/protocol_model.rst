@@ -5,8 +5,8 @@ We checked the memory-port protocol with two Murphi models before the sequencer 
 were written. Both run under Rumur through ``make model``, which builds each model, compiles the
 generated C with ``-O2 -mcx16`` and runs it. Each model also carries a set of rejected rules
 (constants named ``ALT_*``). The run sets each of them in turn and passes only when every one of
-them gives a counterexample, so every property shown below is known to fail when its rule is
-removed.
+them gives a counterexample, so the checks are known to catch each rejected rule. A check that no
+rejected rule breaks has not been shown to fail.
 
 Message model
 -------------
@@ -88,7 +88,8 @@ Sizes and results
      - 48,957
      - about 1 s
 
-Both models pass. Compiling the generated C takes longer than the checks themselves.
+Both models pass in ``make model``, which gives the figures above. Compiling the generated C takes
+longer than the checks themselves.
 
 The slot is five cycles because that is the smallest at which the read-busy rule matters. A LOAD's
 first row write comes three cycles after its issue (request, response, write), so with a shorter
@@ -111,19 +112,21 @@ Decisions
 - A flush cancels the op selected in its cycle. The op would otherwise issue in the next cycle,
   after the core has counted it as discarded, and run twice.
 - The freeze is set from the registered fault response. A decision made in that cycle still issues
-  one cycle later, and the trap waits for it.
+  one cycle later, and the trap waits for it. The sequencer is stricter and makes no decision in
+  that cycle, so its last issue is in the cycle after the fault response.
 - The trap waits until no context is live, no op sits in the issue register and no response is in
   the registered stage.
 - A flush in the trap cycle keeps the freeze. With the core always flushing after it sees the trap,
-  lifting the freeze in that cycle would also pass (32,321 states), but we keep the stricter rule.
+  lifting the freeze in that cycle would also pass (32,321 states in a copy outside ``make
+  model``), but we keep the stricter rule.
 - The oldest fault is chosen by issue order within an epoch, and the epoch ends at the flush after
   the trap.
 - A LOAD completes in the cycle of its last row write. Because the decision reads registered state,
   a completion one cycle earlier would still pass, so the rule leaves a cycle of margin for a
   sequencer that acts on a completion in its own cycle.
 - A STORE keeps its source read-busy until its last response. In these models the memory order
-  rule already holds every LOAD behind an incomplete STORE, and the model gives the same 48,957
-  states without the flag.
+  rule already holds every LOAD behind an incomplete STORE, and a copy of the model without the
+  flag, run outside ``make model``, gives the same 48,957 states.
 
 Counterexamples
 ---------------

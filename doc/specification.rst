@@ -174,7 +174,7 @@ beat 0 and holds in every other cycle. It holds data only and is not reset.
 
 mxu_res holds its lanes in two halves (``mxu_res_half``, two instances) at opposite edges of the
 array. A half holds the lanes of its row pairs and, for all four C tiles, the C rows that those
-pairs write. The halves are split over row pairs: with P = ROWS/2 pairs, pairs 0 .. P/2-1 (rows 0
+pairs write. The halves are split over row pairs. With P = ROWS/2 pairs, pairs 0 .. P/2-1 (rows 0
 to 7 at full size) are in one half and the rest in the other. At P = 1, the 2x2 proof build, one
 half is empty. Row reads for STORE and READC, ZERO and load row writes reach both halves. The
 result stage keeps no register for beat 1, because the drain registers on the array side take
@@ -258,6 +258,18 @@ rule below holds, and nothing issues while the fault freeze holds.
 
 Back-to-back MMAs on one C, in any mix of formats, issue every 16 cycles, because the C hazard
 compares slots. The older op writes C by its t+21, which is before the younger op's t+18.
+
+Targets
+-------
+
+Each target is measured by a top-level test.
+
+- An MMA's last C row is readable by a STORE or READC at most 22 cycles after its issue, in every
+  format (``latency_22``).
+- The array is busy at least 97% of the cycles over a 512-op random mix of dependent and
+  independent MMAs on preloaded tiles (``busy_97``).
+- Tile loads sustain at least 60 bytes a cycle with an LSU latency uniform from 4 to 30 cycles
+  (``load_bw``).
 
 Memory path and faults
 ----------------------

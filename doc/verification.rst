@@ -4,15 +4,15 @@ Abiul-MXU verification plan
 We check the unit at its ports against a transaction-level reference model, written from the
 interface specification without reference to the RTL. The top-level testbench is class-based
 SystemVerilog run in Verilator, with no UVM. Expected values come only from the model or from the
-rules of the interface specification. Unit testbenches exist for the hardest units and are
-described with those units.
+rules of the interface specification. The hardest units also have testbenches of their own,
+listed under Unit testbenches.
 
 Testbench
 ---------
 
 ``tb_top`` holds the clock, the reset, the full-size ``mxu_top`` and an interface whose clocking
 block samples every output just before the clock edge and drives every input one time unit after
-it. One loop in ``mxu_tb_env`` runs once a cycle: it reads the outputs of the cycle that just
+it. One loop in ``mxu_tb_env`` runs once a cycle. It reads the outputs of the cycle that just
 ended, hands them to the models in a fixed order (LSU responses, done reports, issue, LSU request,
 results, the issue handshake, flush, trap) and then plans the inputs of the next cycle. Tests run
 as a second thread that pushes micro-ops and waits on the loop.
@@ -94,11 +94,12 @@ failed call fails the test.
      - INT8 35%, INT4 25%, E4M3 20%, E5M2 20%, for an MMA that does not follow the previous C
      - ``c_fmt_mix``
    * - ``dep``
-     - of MMAs, 25% ``DEP_CHAIN`` (C and format of the previous MMA), 10% ``DEP_FMT_SWITCH`` (its
-       C in another format), 15% ``DEP_READ_LOAD`` (A or B is the tile of the previous LOAD); of
-       LOADs, 30% ``DEP_LOAD_READ`` (into the A or B of the previous MMA or the source of the
-       previous STORE) and 10% ``DEP_C_ACCESS`` (into the C of the previous MMA); of READCs, ZEROs
-       and STOREs, 35% ``DEP_C_ACCESS``. ``DEP_NONE`` excludes every one of these relations.
+     - MMAs take 25% ``DEP_CHAIN`` (C and format of the previous MMA), 10% ``DEP_FMT_SWITCH``
+       (its C in another format) and 15% ``DEP_READ_LOAD`` (A or B is the tile of the previous
+       LOAD). LOADs take 30% ``DEP_LOAD_READ`` (into the A or B of the previous MMA or the source
+       of the previous STORE) and 10% ``DEP_C_ACCESS`` (into the C of the previous MMA). READCs,
+       ZEROs and STOREs take 35% ``DEP_C_ACCESS``. ``DEP_NONE`` excludes every one of these
+       relations.
      - ``c_dep_mix``, ``c_dep_rules``
    * - ``a_tile``, ``b_tile``
      - A = B in 12% of MMAs
@@ -218,7 +219,7 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
      - save and restore of every tile, reserved encodings
    * - reset_mid
      - reset while requests are outstanding, a chain is in the array and a STORE is half sent,
-       with old responses still arriving; an op is offered in the first cycle after reset
+       with old responses still arriving, and an op offered in the first cycle after reset
      - reset in mid-traffic, reset gated on ``i_mem_idle``
    * - latency_22
      - per format, an MMA followed at once and late by a STORE of its C and by a READC of row 15
@@ -314,8 +315,8 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
      - 300 drawn MMAs, LOADs, STOREs and READCs, no 64-byte stride
      - zero, overlapping, negative and page-crossing strides, bases that wrap at 2^64
    * - crand_dense
-     - 500 drawn MMAs, LOADs, STOREs, READCs and ZEROs with no gaps, a ready LSU and raised
-       dependency shares (chain 40%, C access 60%), two seeds
+     - 500 drawn MMAs, LOADs, STOREs, READCs and ZEROs with no gaps, request ready in at least
+       90% of cycles and raised dependency shares (chain 40%, C access 60%), two seeds
      - slot and hazard timing when most ops depend on the one before
    * - crand_fault_flush
      - 400 drawn ops with faults (6 to 20 per 1000 requests on drawn rows) and random flushes,
@@ -350,6 +351,47 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
 
 Every drain test checks its C tiles against the reference model and first requires that the
 model knows every word it compares.
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+Each unit testbench runs once in ``make test`` and prints the same closing line as a top-level
+test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Design
+     - Checked against
+   * - ``tb_seq``
+     - ``mxu_seq`` with ``mxu_csr`` and an LSU stand-in
+     - a reference of the issue rules on every output, and directed cases
+   * - ``tb_trf``
+     - ``mxu_trf``
+     - a plain array of rows
+   * - ``tb_ldst``
+     - ``mxu_ldst``
+     - memory and LSU models in random and directed phases with faults, resets and backpressure
+   * - ``tb_arr``
+     - ``mxu_unpk`` and two ``mxu_arr``, one gated and one free-running
+     - ``mxu_dp_model_pkg`` and each other
+   * - ``tb_fpal``
+     - ``mxu_unpk`` and one ``mxu_pe``
+     - ``mxu_dp_model_pkg``, with special values, placement sweeps and random ops
+   * - ``tb_res``
+     - ``mxu_res``
+     - an array model under random tile port traffic and drains
+   * - ``tb_res_lane``
+     - ``mxu_res_lane``
+     - the generated FP8 and INT vectors
+   * - ``tb_model``
+     - the reference model
+     - the generated MMA vectors and the register map
+   * - ``tb_regs``
+     - ``mxu_csr``
+     - ``mxu_pkg`` for every field of the register header, and the header for the values read
+       after reset
 
 The unit testbenches carry directed drain cases:
 
@@ -404,8 +446,9 @@ data files by ``dv/scripts/cover_points.py``.
      - older op reported done first, younger first
    * - ``cg_flush``
      - every flush
-     - no fault, before the trap, in the trap cycle, after the trap; in an issue cycle, in the
-       cycle after one, with ops queued, with the queue empty; with and without an offered op
+     - fault state (no fault, before the trap, in the trap cycle, after the trap), issue state (in
+       an issue cycle, in the cycle after one, with ops queued, with the queue empty) and offer
+       (with and without an offered op)
    * - ``cg_port``
      - every cycle out of reset
      - op offered to a full queue, request held by backpressure, tags in flight (below 16, 16 to
@@ -460,23 +503,18 @@ data files by ``dv/scripts/cover_points.py``.
 Results
 -------
 
-The last ``.ci/run`` (``make ci``) ran the 9 unit testbenches and the 49 top-level runs of the test
-list at their listed seeds, built with line and user coverage, eight at a time. Every run passed,
-and the known-issues list is empty. ``dv/scripts/cover_points.py`` read the 49 top-level data files
-and found 194 bins, of which 192 were hit and 2 are waived (E4M3 has no infinity). The figures
-below come from that run. It came before the drain register in ``mxu_arr``, the drain cases of
-``tb_arr`` and ``tb_res``, the five drain tests (``drain_reuse``, ``reset_beat0``, ``reset_beat1``,
-``flush_chain_int8`` and ``flush_chain_e4m3``) and the drain proofs. The five drain tests were
-run one at a time at their listed seeds and passed, and the drain proofs passed in the run given
-under Formal proofs. The result of the full regression on the current design is given in the
-README.
+The last ``.ci/run`` (``make ci``, in which ``make coverage`` runs the tests) ran the 9 unit
+testbenches and the 54 top-level runs of the test list at their listed seeds, built with line and
+user coverage, eight at a time. Every run passed, and the known-issues list is empty.
+``dv/scripts/cover_points.py`` read the 54 top-level data files and found 194 bins, of which 192
+were hit and 2 are waived (E4M3 has no infinity). The figures below come from that run.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
+   * - Figure (``make coverage``)
      - Target
-     - Measured
+     - Measured in the last ``.ci/run``
    * - MMA issue to STORE or READC of its C, every format, at once and late
      - 22 cycles at most
      - 22 cycles (latency_22)
@@ -524,9 +562,10 @@ exclusion that has no reason or matches no point. A test in the known-issues lis
 before it writes its data is named and left out of the figures.
 
 Exclusions sit in ``dv/tests/coverage_exclusions.txt``, one line each as ``file:line[-line]
-reason``, and remove every point on those lines from both counts. There are two: the
-default arm of the sequencer freeze case, and an if arm in the operand decoder that ends in ``return``. Verilator 5.052 never counts such an
-arm, even when it runs.
+reason``, and remove every point on those lines from both counts. There are two. The default arm
+of the sequencer freeze case cannot be reached, because the four states fill the two-bit encoding
+and the state is reset. The other is an if arm in the operand decoder that leaves through
+``return``, which Verilator 5.052 never counts, even when it runs.
 
 Note that Verilator places points only in procedural code. Continuous assignments, and so the
 array wiring and most of the input tile file, carry none, and a case without a default has no
@@ -540,21 +579,16 @@ point for the case where no item matches. Expression and toggle coverage are not
      - Measured in the last ``.ci/run``
    * - lines of ``rtl/``
      - at least 90%
-     - 100.0% (1,004 of 1,004), 99.8% (1,005 of 1,007) without exclusions
+     - 100.0% (1,023 of 1,023) after the two exclusions
    * - branches of ``rtl/``
      - at least 90%
-     - 100.0% (344 of 344), 99.4% (345 of 347) without exclusions
+     - 100.0% (352 of 352) after the two exclusions
 
-In the last ``.ci/run`` every file with points was at 100% of lines and branches after the
-exclusions. Without them ``mxu_seq.sv`` had 99.7% of its lines and ``mxu_unpk.sv`` 99.1%.
-``mxu_arr.sv`` and the two packages had no points. The functions that size the PE tree sit in
-``mxu_dp_pkg`` and run only at elaboration, so they carry none either. No test was added for
-coverage, because no unit was below 90%.
-
-Since that run the drain register has put procedural code into ``mxu_arr.sv``, and the shadow
-model of the sequencer checks has moved from ``mxu_seq.sv`` into ``mxu_seq_checker.sv``. The
-counts include that shadow model, which is procedural code under ``ifndef SYNTHESIS``. The
-figures on the current design are given in the README.
+In the last ``.ci/run`` every file with points was therefore at 100% of lines and branches after
+the exclusions. The two packages have no points. The functions that size the PE tree sit in
+``mxu_dp_pkg`` and run only at elaboration, so they carry none either. The counts include the
+shadow model of the sequencer checks in ``mxu_seq_checker.sv``, which is procedural code under
+``ifndef SYNTHESIS``. No test was added for coverage, because no unit was below 90%.
 
 Formal proofs
 -------------
@@ -763,6 +797,13 @@ kept in the same file and are not run by default.
 Running
 -------
 
+``make test`` and ``make coverage`` take these settings from the environment:
+
+- ``JOBS``, the builds and runs at once (every core by default)
+- ``TEST_TIMEOUT``, the limit of one run in seconds (300 by default)
+- ``UNIT_SIZE``, the array size (ROWS = COLS) of ``tb_arr`` and ``tb_res``, full size by default
+- ``CXX_OPT``, the C++ optimization of every build (for example ``-O0``)
+
 The test list gives each test and its seed. A test is built and run from the repository root:
 
 ::
@@ -838,12 +879,11 @@ of the flop models, which a zero-delay run does not use. Icarus cannot parse the
    * - Figure
      - Measured by ``make gl``
    * - cells of the 4x4 netlist
-     - 234,800, of which 17,577 flops, 16 clock gates and 32 RAM black boxes (28,932 µm² of
-       cell area without the RAMs)
+     - 227,528, with 32 RAM black boxes
    * - synthesis time
-     - 655 s on the 8-core machine with little else running
+     - 1,272 s while ``.ci/run`` used the other cores
    * - Icarus compile and run
-     - 12 s and 12 s, 2.3 GB at compile
+     - 30 s and 27 s
    * - result
      - RESULT: PASS, every op done and the unit idle 67 cycles after reset
 

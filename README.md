@@ -41,11 +41,13 @@ move through a 64-byte tagged, out-of-order port to the core's load-store unit.
 
 ## Documents
 
-- doc/specification.rst: the design, pipeline and slot table, chains and issue rules.
-- doc/interface.rst: ports, micro-ops, arithmetic, ordering, faults, reset and registers.
-- doc/design_review.rst: review findings and the tests that cover them.
-- doc/verification.rst: the testbench and the test plan.
-- doc/protocol_model.rst: the Murphi models of the memory-port protocol.
+The documents in doc/ are:
+
+- Abiul-MXU specification, with the design, pipeline and slot table, chains, issue rules and targets.
+- Abiul-MXU interface, with the ports, micro-ops, arithmetic, ordering, faults, reset and registers.
+- Design review, with the review findings and the tests that cover them.
+- Abiul-MXU verification plan, with the testbench and the test plan.
+- Memory-port protocol models, with the Murphi models of the memory-port protocol.
 
 ## Running
 
@@ -92,7 +94,7 @@ Targets are the specification's. The test figures come from the runs of the last
 | mutants | every row killed, at most two waived | 29 killed, 1 waived (m28, proved equivalent) | `make mutants` |
 | .ci/run wall time | about 30 minutes | 34 min 35 s, with make gl on one core for its first 21 minutes | `.ci/run` |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` |
-| cells, full size | none (plan: about 2 million) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops) | `make synth` |
+| cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops) | `make synth` |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` |
 | cells, 4x4 netlist | none | 227,528 (32 RAM black boxes) | `make gl` |
 
@@ -126,23 +128,24 @@ concurrent assertion in a Verilator simulation of the same harness, in the same 
 but the 3:2 level lemma stand as assertions in the RTL, which every test runs. The proof list is in
 the Formal proofs section of the verification plan.
 
-`make mutants` applies each row of dv/mutants/mutants.tsv to its own copy of the tree and builds
-and runs the row's unit testbench from that copy. The array and result-stage testbenches are built
-at a 4x4 array and the C++ at -O0, one build per core. Every catching test must first pass on an
-unmutated copy built the same way. A build error or a run past its wall-clock limit is no kill.
-No row's line was removed by the drain work, so the table is unchanged. The m28 row changes `<` to
-`<=` in the C shift clamp of mxu_res_lane, where both branches give a shift of 0 at the boundary.
-It is waived in dv/mutants/waivers.tsv, and its Yosys proof (dv/mutants/m28_equiv.ys, equiv_make,
-equiv_simple and equiv_induct) runs in every `make mutants` and fails the target if a cell stays
-unproven. The drawing rule of dv/mutants/draw.sh puts 15 rows in control logic and 15 in the
-datapath by file and keyword. Read line by line, m10 (the row address adder), m12 (an ID field
-shift) and m14 (a rotator mux, which the rule counts as control because the word stage contains
-tag) are datapath, and m20 (a side-register enable) is control, so by that reading 13 rows are in
-control logic and 17 in the datapath.
+`make mutants` applies each row of dv/mutants/mutants.tsv to its own copy of the tree and builds and
+runs the row's unit testbench from that copy. The array and result-stage testbenches are built at a
+4x4 array and the C++ at -O0, one build per core. Every catching test must first pass on an
+unmutated copy built the same way. A build error or a run past its wall-clock limit is no kill. The
+table is unchanged since it was committed, and the old text of every row is still in the RTL. The
+m28 row changes `<` to `<=` in the C shift clamp of mxu_res_lane, where both branches give a shift
+of 0 at the boundary. It is waived in dv/mutants/waivers.tsv, and its Yosys proof
+(dv/mutants/m28_equiv.ys, equiv_make, equiv_simple and equiv_induct) runs in every `make mutants`
+and fails the target if a cell stays unproven. The drawing rule of dv/mutants/draw.sh puts 15 rows
+in control logic and 15 in the datapath by file and keyword. Read line by line, m10 (the row address
+adder), m12 (an ID field shift) and m14 (a rotator mux, which the rule counts as control because the
+word stage contains tag) are datapath, and m20 (a side-register enable) is control, so by that
+reading 13 rows are in control logic and 17 in the datapath.
 
-`make gl` synthesizes the 4x4 top flat for ASAP7 with the RAM wrapper kept as a black box, and
-runs the netlist in Icarus Verilog with the platform's cell models and the behavioural RAM, from
-unknown state. Its last synthesis took 1,272 s while .ci/run used the other cores, and the Icarus compile and run took 30 s and 27 s. `make gl GL_STEPS=rtl` runs the same testbench on the RTL in Verilator.
+`make gl` synthesizes the 4x4 top flat for ASAP7 with the RAM wrapper kept as a black box, and runs
+the netlist in Icarus Verilog with the platform's cell models and the behavioural RAM, from unknown
+state. Its last synthesis took 1,272 s while .ci/run used the other cores, and the Icarus compile
+and run took 30 s and 27 s. `make gl GL_STEPS=rtl` runs the same testbench on the RTL in Verilator.
 
 `make model` checks the two Murphi models of the memory-port protocol.
 
@@ -165,16 +168,22 @@ output path with the latency, and report.py fails without them.
 
 - mxu_pe (with its mxu_fpal) and mxu_res_lane are laid out alone with no signal above M4, a power
   grid of their own up to M4 (syn/pnr/pdn_leaf.tcl) and pins on the edges that face their buses
-  (syn/pnr/pins_leaf.tcl). Their abstracts are placed as macros in mxu_arr (16) and mxu_res (8)
+  (syn/pnr/pins.tcl). Their abstracts are placed as macros in mxu_arr (16) and mxu_res (8)
   with an 8 um halo, so that the parent's own cells (drain registers, C tiles) sit in channels
   between them. The parent grid (syn/pnr/pdn_leaves.tcl) feeds the leaves' M4 pins from sparse M5
   stripes and leaves M7 free for signals.
 - mxu_trf places its 32 banks as fakeregfile_32x46 macros through the RAM wrapper of make synth.
+- syn/pnr/pins.tcl also puts the B operands of mxu_arr on its top edge, the A operands and the
+  controls on its left edge and the drain buses on its bottom edge. mxu_arr is laid out at 50%
+  utilization, the leaves at 35% and the other units at 40%.
 - mxu_seq, mxu_ldst, mxu_unpk and mxu_csr are laid out flat.
 - The reset port is a false path during the floorplan repair, because its net has no buffers
   before placement. The exception is removed before the floorplan SDC is written, so every later
   stage times the reset.
-- Layout takes at most MXU_CORES cores, and every unit runs on its own copy of rtl/ and syn/.
+- `make pnr` lays out PNR_JOBS units at once (3 by default), each on at most MXU_CORES cores (4
+  by default) and from its own copy of rtl/ and syn/. The default unit list puts the longest run
+  first and each leaf before the unit that places it, which starts only when the leaf's run has
+  ended.
 
 A unit passes when every net is routed, the router reports no DRC violation, the worst setup and
 hold slack are 0 ps or more at WC and BC, and every data port has an input or output delay.
@@ -256,8 +265,8 @@ Work that lands with these open items. No test in the suite fails.
   ready arrives late.
 - The lane and placement lemmas under the carry-save proofs are checked by exhaustive simulation
   of the harness rather than by a solver.
-- Every proved property stands as a concurrent assertion in the RTL (mxu_seq_checker, which is
-  bound into mxu_seq, mxu_seq_queue, mxu_pe and mxu_arr) and so runs in every test, except the 3:2
+- Every proved property stands as a concurrent assertion in the RTL (in mxu_seq_queue, mxu_pe,
+  mxu_arr and mxu_seq_checker, which is bound into mxu_seq) and so runs in every test, except the 3:2
   level lemma of the window tree (`f_csa_exact`). Its twin `s_csa_exact` runs only in the
   Verilator simulation of the array harness, because it states the sum of free rows that the
   design never feeds on its own.
