@@ -347,6 +347,36 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
      - every op reported issued exactly once, nothing issues in the cycle after a flush, a flush
        in the cycle that selects the second op delays it, and C0 matches the model whether the
        chain is cut or not (DR-17)
+   * - meet_store_source
+     - a STORE of C0, C1, C2 and of an input tile whose last response faults, with an MMA, a ZERO
+       or a LOAD into its source queued right behind it
+     - the writer waits for the STORE, and the replay from the restart row stores the tile as it
+       was before the writer
+   * - meet_c_order
+     - on one C tile: a LOAD at the shortest latency behind an MMA or a chain, of all rows and from
+       row 8, a ZERO behind an MMA, and a ZERO, an MMA and a READC behind a slow LOAD, then a LOAD
+       into another C whose rows land during an MMA's write-back
+     - program order on an accumulator tile, load rows beside a drain
+   * - meet_two_loads
+     - two LOADs into one tile, the older with slow rows and the younger at the shortest latency,
+       into an input tile and a C tile, with the younger from row 8, from row 15 or at stride 0
+     - the younger waits for the older, and its rows win
+   * - meet_queue_full
+     - an MMA held at the head by a LOAD of 200-cycle rows, with 12 ops offered behind it
+     - the queue holds exactly 8 ops, and ready is low only when it is full
+   * - meet_flush_issue
+     - READC, CSRR, ZERO, CSRW, LOAD and STORE each behind an MMA on C0, run without a flush and
+       with a flush in the cycle before, of and after their issue
+     - an op reported issued in the flush cycle runs once, and a selection in the flush cycle is
+       cancelled
+   * - meet_freeze_chain_int8, meet_freeze_chain_e4m3
+     - two MMAs on one C beside a LOAD of another tile whose last response faults, placed in each
+       cycle from t+11 to t+18 of the first MMA
+     - the freeze against the issue of a chained op, C whether the chain is cut or not
+   * - meet_csr_fault
+     - CSRRs of STATUS, RESTART, FAULT_INFO and FFLAGS right behind a LOAD whose last response
+       faults, on four restart rows
+     - a register read behind a faulted op returns the registers of that fault
 
 Every drain test checks its C tiles against the reference model and first requires that the
 model knows every word it compares.
