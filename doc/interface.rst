@@ -235,6 +235,9 @@ Where requests meet on one address or resource
      - the LOAD sees the STORE (memory order)
    * - two LOADs into one tile
      - the younger waits for the older, so its rows win
+   * - a LOAD into the source tile of an older STORE, or an MMA or ZERO of the C that it stores
+     - the op waits until the STORE has completed, so the STORE and its replay from the restart row
+       store the tile as it stood before the op
    * - order of requests within one op, and of responses
      - rows go out in increasing order, responses come in any order
    * - order of requests between LOADs and STOREs
