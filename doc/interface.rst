@@ -214,7 +214,8 @@ destination or C) take effect in program order. Independent ops overlap.
 - Memory order. A LOAD waits for every older STORE to complete, and a STORE waits for every older LOAD
   and STORE to complete. MMA, READC and ZERO may issue while older memory ops are incomplete.
 - CSRR and CSRW issue only when every older op is complete, so a CSRR of FFLAGS sees the flags of every
-  older MMA, and an MMA behind a CSRW of CFG uses the new value.
+  older MMA, and an MMA behind a CSRW of CFG uses the new value. An MMA is complete in its t+22, so a
+  CSR op behind it issues no earlier than that.
 - ``o_idle`` is high when the queue is empty and nothing is in flight: no array op, no memory op and
   no pending trap.
 
@@ -283,7 +284,9 @@ LSU contract
 
 - A request is taken in a cycle with ``o_mem_req_valid`` and ``i_mem_req_ready`` high. Once
   ``o_mem_req_valid`` is high it stays high with the same request until taken.
-- At most 32 requests are outstanding, one for each tag. A tag is reused only after its response.
+- At most 32 requests are outstanding, one for each tag. A tag can be sent again from the cycle
+  after its response, and a request whose response is on the port counts as outstanding in that
+  cycle.
 - Requests go out op by op in issue order, and within an op in increasing row order from its
   start row. A faulted row does not stop the rows after it.
 - Responses come in any order, at most one a cycle, with the tag of their request. The MXU has no
@@ -348,11 +351,16 @@ or to read-only registers are ignored.
      - 0
    * - 0x005
      - STATUS
-     - [3:0] queued ops, [4] busy, [5] freeze, sampled in the issue cycle of the CSRR
+     - [3:0] younger ops in the queue, [4] busy, [5] freeze, as they stand at the end of the
+       issue cycle of the CSRR
      - RO
      - 0
 
 GATE_EN changes power only. Results and cycle counts are the same with it on or off.
+
+A CSRR issues only when every older op is complete, and it is itself in flight until its result, so
+STATUS read by a CSRR always shows busy set and freeze clear. Only the count carries information
+there (the ops accepted behind the CSRR up to its issue cycle).
 
 Latency and throughput
 ----------------------
