@@ -602,8 +602,12 @@ module tb_arr #(
   int reloads[FORMATS];  // drains one op after the last that give the copy a new value
 
   // CHECKS
+  // The loops over cells and pairs are kept as loops in the C++. Unrolled at full size into
+  // the coroutine of the main initial block, they took a quarter of an hour to compile.
   task automatic check_slot(arr_check check);
+    /*verilator unroll_disable*/
     for (int row = 0; row < ROWS; row++) begin
+      /*verilator unroll_disable*/
       for (int col = 0; col < COLS; col++) begin
         win_t pair;
         pair = win_t'(gated_cell[row][col].sum + gated_cell[row][col].carry);
@@ -651,7 +655,9 @@ module tb_arr #(
 
   // Each bus against the model row it carries in beat 0 (even) or beat 1 (odd).
   task automatic check_bus(arr_check check, int beat_index);
+    /*verilator unroll_disable*/
     for (int pair = 0; pair < PAIRS; pair++) begin
+      /*verilator unroll_disable*/
       for (int col = 0; col < COLS; col++) begin
         int   row;
         win_t value;
@@ -694,7 +700,9 @@ module tb_arr #(
     check_bus(check, 0);
     new_copy = 1'b0;
     if (last_drain != null && check.cycle - last_drain.cycle == STEPS) begin
+      /*verilator unroll_disable*/
       for (int pair = 0; pair < PAIRS; pair++) begin
+        /*verilator unroll_disable*/
         for (int col = 0; col < COLS; col++) begin
           if (!same_result(
                   check.fmt, check.acc[2*pair+1][col], last_drain.acc[2*pair+1][col]
@@ -714,7 +722,9 @@ module tb_arr #(
     bit moved;
     check_bus(check, 1);
     moved = 1'b0;
+    /*verilator unroll_disable*/
     for (int pair = 0; pair < PAIRS; pair++) begin
+      /*verilator unroll_disable*/
       for (int col = 0; col < COLS; col++) begin
         win_t odd_value;
         odd_value = win_t'(gated_cell[2*pair+1][col].sum + gated_cell[2*pair+1][col].carry);
@@ -732,14 +742,18 @@ module tb_arr #(
   endfunction
 
   task automatic check_gating();
+    /*verilator unroll_disable*/
     for (int row = 0; row < ROWS; row++) begin
+      /*verilator unroll_disable*/
       for (int col = 0; col < COLS; col++) begin
         if (outputs_differ(gated_cell[row][col], free_cell[row][col])) begin
           fail($sformatf("gated and free arrays differ at PE(%0d,%0d)", row, col));
         end
       end
     end
+    /*verilator unroll_disable*/
     for (int pair = 0; pair < PAIRS; pair++) begin
+      /*verilator unroll_disable*/
       for (int col = 0; col < COLS; col++) begin
         if (outputs_differ(gated_bus[pair][col], free_bus[pair][col])) begin
           fail($sformatf("gated and free arrays differ on bus (%0d,%0d)", pair, col));
