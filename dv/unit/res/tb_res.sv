@@ -190,7 +190,11 @@ module tb_res #(
     pick = fp_allowed ? $urandom_range(0, 3) : $urandom_range(0, 1);
     plan.fmt = fmt_e'(pick);
     plan.fflags = '0;
+    // Loops over rows, columns and pairs stay loops in the C++, here and below. Unrolled at
+    // full size into every call of step, they took minutes to compile.
+    /*verilator unroll_disable*/
     for (int r = 0; r < ROWS; r++) begin
+      /*verilator unroll_disable*/
       for (int c = 0; c < COLS; c++) begin
         if (plan.fmt inside {FMT_E4M3, FMT_E5M2}) begin
           v = next_vector(plan.fmt);
@@ -215,7 +219,9 @@ module tb_res #(
     plan.tile = tile;
     plan.fmt = fmt;
     plan.fflags = '0;
+    /*verilator unroll_disable*/
     for (int r = 0; r < ROWS; r++) begin
+      /*verilator unroll_disable*/
       for (int c = 0; c < COLS; c++) begin
         plan.pe[r][c].sum = {44'(r + 1) << 4, 8'(r), 8'(c), 8'(tile), 8'h11};
         plan.pe[r][c].carry = {44'hF_FFFF_FFFF, 8'(c), 8'(3 * r + 1), 8'h00, 8'h20};
@@ -242,6 +248,7 @@ module tb_res #(
       if (crow_rd_data.store !== exp_store || crow_rd_data.row !== exp_row) begin
         fail("read store or row differs");
       end
+      /*verilator unroll_disable*/
       for (int c = 0; c < 16; c++) begin
         word_t got;
         got = crow_rd_data.data[WORD_W*c+:WORD_W];
@@ -276,7 +283,9 @@ module tb_res #(
     czero = '0;
     crow_rd = '0;
     crow_wr = '0;
+    /*verilator unroll_disable*/
     for (int p = 0; p < PAIRS; p++) begin
+      /*verilator unroll_disable*/
       for (int c = 0; c < COLS; c++) drain_bus[p][c] = random_pe();
     end
   endtask
@@ -305,8 +314,10 @@ module tb_res #(
       flight = plan;
       fflags_seen = '0;
       drains++;
+      /*verilator unroll_disable*/
       for (int r = 0; r < ROWS; r++) begin
         flight.known[r] = known[flight.tile][r];
+        /*verilator unroll_disable*/
         for (int c = 0; c < COLS; c++) begin
           if (flight.prepared && model[flight.tile][r][c] !== flight.c[r][c]) begin
             fail("bench error, prepared C was overwritten");
@@ -336,12 +347,16 @@ module tb_res #(
 
     // Drain bus, the even row of each pair in the drain cycle and the odd row next
     if (drain_now) begin
+      /*verilator unroll_disable*/
       for (int p = 0; p < PAIRS; p++) begin
+        /*verilator unroll_disable*/
         for (int c = 0; c < COLS; c++) drain_bus[p][c] = flight.pe[2*p][c];
       end
     end
     if (flight.active && cycle == flight.cycle + 1) begin
+      /*verilator unroll_disable*/
       for (int p = 0; p < PAIRS; p++) begin
+        /*verilator unroll_disable*/
         for (int c = 0; c < COLS; c++) drain_bus[p][c] = flight.pe[2*p+1][c];
       end
     end
@@ -459,13 +474,17 @@ module tb_res #(
       known[wr_tile][wr_row] = 1'b1;
     end
     if (zero_on) begin
+      /*verilator unroll_disable*/
       for (int r = 0; r < ROWS; r++) begin
+        /*verilator unroll_disable*/
         for (int c = 0; c < COLS; c++) model[zero_tile][r][c] = '0;
         known[zero_tile][r] = 1'b1;
       end
     end
     if (flight.active && cycle == flight.cycle + 3) begin
+      /*verilator unroll_disable*/
       for (int r = 0; r < ROWS; r++) begin
+        /*verilator unroll_disable*/
         for (int c = 0; c < COLS; c++) model[flight.tile][r][c] = flight.result[r][c];
         known[flight.tile][r] = flight.known[r];
       end
