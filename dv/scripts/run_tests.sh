@@ -87,12 +87,6 @@ build_one() {
 }
 export -f build_one
 
-# Every build joins one make jobserver, so the C++ compiles of all builds together
-# stay within the job count and the memory of the machine.
-awk '{ names = names " " $1; rules = rules $1 ":\n\t+@bash -c '"'"'build_one " $0 "'"'"'\n" }
-  END { printf "all:%s\n%s", names, rules }' "$out/builds.txt" >"$out/builds.mk"
-make -s -k -j "$jobs" -f "$out/builds.mk" || true
-
 # RUN
 run_one() {
   local test=$1 build=$2 seed=$3
@@ -126,7 +120,33 @@ run_one() {
   fi
 }
 export -f run_one
-xargs -d '\n' -n 1 -P "$jobs" bash -c 'run_one $1' _ <"$out/runs.txt"
+
+# SCHEDULE
+# Every build and run is a target of one make file, so a run starts as soon as its own
+# build is done. The top-level build goes first, because most runs wait for it. Under
+# make -j all jobs, and the C++ compiles inside the builds, share the caller's job slots.
+awk '
+  { gsub(/\$/, "$$") }
+  FNR == NR {
+    build[++count] = $1
+    rule[$1] = sprintf("build_%s:\n\t+@bash -c '\''build_one $$1'\'' _ '\''%s'\''\n", $1, $0)
+    next
+  }
+  {
+    runs = runs " run_" $1
+    rules = rules sprintf("run_%s:%s\n\t@bash -c '\''run_one $$1'\'' _ '\''%s'\''\n", $1,
+      ($2 in rule) ? " build_" $2 : "", $0)
+  }
+  END {
+    order = ("top" in rule) ? " build_top" : ""
+    for (i = 1; i <= count; i++) if (build[i] != "top") order = order " build_" build[i]
+    printf "all:%s%s\n", order, runs
+    for (i = 1; i <= count; i++) printf "%s", rule[build[i]]
+    printf "%s", rules
+  }' "$out/builds.txt" "$out/runs.txt" >"$out/tests.mk"
+slots=(-j "$jobs")
+[[ ${MAKEFLAGS:-} == *jobserver-auth=* ]] && slots=()
+make -s -k "${slots[@]}" -f "$out/tests.mk" || true
 
 # REPORT
 passed=0
