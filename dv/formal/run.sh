@@ -7,7 +7,7 @@ here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 # The long tasks come first, so that the short ones fill in behind them.
 proofs=${*:-arr:drain_cover arr:drainfp0 arr:drainfp1 arr:drain0 arr:drain1 seq:cover arr:fp00 arr:fp01 arr:fp10 arr:fp11 arr:cell00 arr:cell01 arr:cell10 arr:cell11 seq:order_prove arr:pe_prove arr:csa_prove seq:slots_prove seq:queue_prove arr:cover}
-jobs=${FORMAL_JOBS:-4}
+jobs=${FORMAL_JOBS:-$(nproc)}
 limit=${FORMAL_TIMEOUT:-900}
 export here out limit
 mkdir -p "$out"
@@ -64,7 +64,7 @@ simulate_one() {
   esac
   (
     cd "$root" &&
-      verilator --binary --timing --assert -Wno-fatal -j 2 --top-module "tb_fv_$harness" \
+      verilator --binary --timing --assert -Wno-fatal --top-module "tb_fv_$harness" \
         -f rtl/mxu_common.f -f "$list" "dv/formal/mxu_fv_$harness.sv" \
         "dv/formal/tb_fv_$harness.sv" -Mdir "$out/sim_$harness" &&
       timeout "$limit" "$out/sim_$harness/Vtb_fv_$harness" +verilator+rand+reset+2 +verilator+seed+1
@@ -85,7 +85,15 @@ run_item() {
 }
 export -f run_item
 
-printf '%s\n' $proofs sim:arr sim:seq | xargs -P "$jobs" -n 1 bash -c 'run_item "$1"' _
+# Each item is a make target, started in list order. Every sby process, and every C++
+# compile of the harness builds, holds one job slot, shared with the caller under make -j.
+printf '%s\n' $proofs sim:arr sim:seq | awk -F : '
+  { items = items " " $1 "_" $2
+    rules = rules sprintf("%s_%s:\n\t+@bash -c '\''run_item %s'\''\n", $1, $2, $0) }
+  END { printf "all:%s\n%s", items, rules }' >"$out/items.mk"
+slots=(-j "$jobs")
+[[ ${MAKEFLAGS:-} == *jobserver-auth=* ]] && slots=()
+make -s -k "${slots[@]}" -f "$out/items.mk"
 
 # SUMMARY
 # Every task must have left its result line, so a task that died silently fails.
