@@ -9,7 +9,6 @@ parallel=${PARALLEL:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-480}
 export UNIT_SIZE=${MUTANT_SIZE:-4}
 export TEST_TIMEOUT=${MUTANT_TEST_TIMEOUT:-120}
-export JOBS=${MUTANT_JOBS:-2}
 # An unoptimized C++ build takes well under half the compile time, and no run is long.
 export CXX_OPT=${MUTANT_CXX_OPT:--O0}
 export out limit
@@ -97,8 +96,15 @@ run_job() {
 }
 export -f run_job
 
+# The jobs of a list are make targets, started in list order. They and the builds inside
+# them share PARALLEL job slots, or the caller's under make -j.
+slots=(-j "$parallel")
+[[ ${MAKEFLAGS:-} == *jobserver-auth=* ]] && slots=()
 run_jobs() {
-  xargs -d '\n' -n 1 -P "$parallel" bash -c 'run_job $1' _ <"$1" >>"$out/jobs.log"
+  awk '{ names = names " job" NR
+         rules = rules sprintf("job%d:\n\t+@bash -c '\''run_job $$1'\'' _ '\''%s'\''\n", NR, $0) }
+    END { printf "all:%s\n%s", names, rules }' "$1" >"${1%.jobs}.mk"
+  make -s -k "${slots[@]}" -f "${1%.jobs}.mk" >>"$out/jobs.log" || true
 }
 
 # BASELINE
@@ -185,6 +191,6 @@ while IFS=$'\t' read -r id file _ _ _ test; do
   printf '%-4s %-10s %s (%s)\n' "$id" "${verdict%%|*}" "${verdict#*|}" "$where"
 done <"$out/rows.tsv"
 
-echo "mutants: ROWS = COLS = $UNIT_SIZE, C++ $CXX_OPT, $parallel jobs at a time, $((SECONDS - start)) s"
+echo "mutants: ROWS = COLS = $UNIT_SIZE, C++ $CXX_OPT, ${slots[1]:-shared} job slots, $((SECONDS - start)) s"
 echo "$killed killed, $survived survived, $waived waived, $undecided without a verdict"
 ((survived == 0 && undecided == 0))
