@@ -15,6 +15,8 @@ YOSYS     ?= yosys
 
 all: ci
 
+# Under make -j the targets run side by side, and the jobs inside coverage, formal and
+# mutants share the same job slots.
 ci: lint coverage elab formal mutants
 
 # LINT
@@ -29,12 +31,12 @@ lint:
 
 # TESTS
 test:
-	bash dv/scripts/run_tests.sh $(BUILD)/test
+	+bash dv/scripts/run_tests.sh $(BUILD)/test
 
 # COVERAGE
 # The runs of make test with line and user coverage. Fails below 90% of the lines or branches of rtl/.
 coverage:
-	COVERAGE=1 bash dv/scripts/run_tests.sh $(BUILD)/coverage
+	+COVERAGE=1 bash dv/scripts/run_tests.sh $(BUILD)/coverage
 
 # ELABORATION CHECKS
 # Any Yosys warning fails, and so does an x constant left in the cleaned netlist.
@@ -60,12 +62,12 @@ model:
 # MUTANTS
 # A subset runs with MUTANTS="m01 m02". MUTANT_SIZE sets the array of the unit builds.
 mutants:
-	bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANTS)
+	+bash dv/mutants/run.sh $(BUILD)/mutants $(MUTANTS)
 
 # FORMAL
 # PROOFS selects tasks, for example PROOFS="seq:queue_prove arr:cell00".
 formal:
-	bash dv/formal/run.sh $(BUILD)/formal $(PROOFS)
+	+bash dv/formal/run.sh $(BUILD)/formal $(PROOFS)
 
 # SYNTHESIS AND TIMING
 # Full size, ASAP7 slow corner, before placement.
