@@ -627,8 +627,11 @@ Formal proofs
 Verilator, where every proved property is checked again as a concurrent assertion under random
 stimulus. It is part of ``make ci``. A task passes only when sby exits with PASS and its status file
 agrees. A failed, undecided or timed-out task, a crash, or a task that leaves no result fails the
-target. Tasks run four at a time (``FORMAL_JOBS``), each with a limit of 900 seconds
-(``FORMAL_TIMEOUT``), and ``PROOFS`` selects tasks by name.
+target. Every sby process (a prove task runs two, base case and induction) takes one job
+slot. The slots are ``FORMAL_JOBS`` (every core by default) when the target runs alone, and the
+caller's under ``make -j``. When every slot is taken, the induction of a task waits for its base
+case to end, so on a full machine a prove task takes the sum of the two. Each task has a limit of
+900 seconds (``FORMAL_TIMEOUT``), and ``PROOFS`` selects tasks by name.
 
 Both harnesses are reduced builds that keep 16 steps an op. The sequencer harness builds
 ``mxu_seq`` at ROWS = 2. It drives the core port freely and passes on a load-store completion or a

@@ -68,6 +68,13 @@ run, coverage check, proof task and mutant.
 | make pnr | routed layout unit by unit at a 4x4 array in the OpenROAD flow for ASAP7, then make gl, outside CI |
 | make gl | the 4x4 netlist from unknown state in Icarus with one INT8 tile multiply, outside CI |
 
+.ci/run calls `make -k -j N --output-sync=target ci`, where N is the number of cores. The five
+targets run side by side, and every build, C++ compile, test run, sby process and mutant job inside
+them takes one of the same N job slots. The top-level build starts first, and each test run starts
+as soon as its own build is done. A target run alone takes `JOBS` slots (make test and
+make coverage), `FORMAL_JOBS` (make formal) or `PARALLEL` (make mutants), every core by default, or
+the caller's slots under `make -j`.
+
 The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices and abc,
 OpenSTA, Icarus Verilog and the OpenROAD flow's ASAP7 platform. The vector generators need numpy
 and ml-dtypes, and randomize() in the top-level testbench needs the z3 solver. .ci/run installs
@@ -130,11 +137,11 @@ the Formal proofs section of the verification plan.
 
 `make mutants` applies each row of dv/mutants/mutants.tsv to its own copy of the tree and builds and
 runs the row's unit testbench from that copy. The array and result-stage testbenches are built at a
-4x4 array and the C++ at -O0, one build per core. Every catching test must first pass on an
-unmutated copy built the same way. A build error or a run past its wall-clock limit is no kill. The
-table is unchanged since it was committed, and the old text of every row is still in the RTL. The
-m28 row changes `<` to `<=` in the C shift clamp of mxu_res_lane, where both branches give a shift
-of 0 at the boundary. It is waived in dv/mutants/waivers.tsv, and its Yosys proof
+4x4 array and the C++ at -O0, and the builds share the target's job slots. Every catching test must
+first pass on an unmutated copy built the same way. A build error or a run past its wall-clock limit
+is no kill. The table is unchanged since it was committed, and the old text of every row is still in
+the RTL. The m28 row changes `<` to `<=` in the C shift clamp of mxu_res_lane, where both branches
+give a shift of 0 at the boundary. It is waived in dv/mutants/waivers.tsv, and its Yosys proof
 (dv/mutants/m28_equiv.ys, equiv_make, equiv_simple and equiv_induct) runs in every `make mutants`
 and fails the target if a cell stays unproven. The drawing rule of dv/mutants/draw.sh puts 15 rows
 in control logic and 15 in the datapath by file and keyword. Read line by line, m10 (the row address
