@@ -105,8 +105,10 @@ Targets are the specification's. The test figures come from the runs of the last
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` |
 | cells, 4x4 netlist | none | 227,528 (32 RAM black boxes) | `make gl` |
 
-That .ci/run printed 119 passed, 0 failed. Its longest step was the full-size coverage build of
-tb_arr (1,040 s).
+That .ci/run printed 119 passed, 0 failed, running its targets one after another. Its longest step
+was the full-size coverage build of tb_arr (1,040 s), nearly all of it spent compiling one C++
+function into which Verilator had unrolled the checker loops. With those loops kept rolled, the same
+build takes 328 CPU seconds. The row and column loops of tb_res are kept rolled in the same way.
 
 `make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed in
 their own runs and stand in the block run as timing models. Its first run on the drain design
@@ -256,9 +258,13 @@ Work that lands with these open items. No test in the suite fails.
   fast-corner mean (108 ps in mxu_ldst). Input hold at the fast corner and output hold at the slow
   corner are then lenient by that gap. A latency per corner needs a constraint mode per corner,
   which the stock flow does not set up.
-- The last .ci/run took 34 min 35 s, above the half hour, while make gl used one core beside it. The
-  full-size coverage build of tb_arr, which now checks both drain beats of every column, took
-  17 minutes of it.
+- The last complete .ci/run took 34 min 35 s, above the half hour, with its targets one after
+  another. make ci now runs them side by side and has not yet had a full run on an idle machine.
+  The stages add up to about 8,000 CPU seconds, so we expect about 20 minutes on 8 idle cores.
+  Its one full run so far shared the machine with other jobs at a load average near 25 and was
+  stopped after 30 minutes. By then four drain proofs had reached their 900 s limit and two mutant
+  baselines their 480 s limit, so on a busy machine these wall-clock limits can fail a run that
+  passes alone.
 - The full-size wiring count and the far-pair delay in the Floorplan section of the specification
   are estimates. No run checks them, because `make synth` has no wires and the 4x4 layout has one
   pair per half, next to its edge. The far pairs' buses must take M7, because on M5 the path would
