@@ -421,8 +421,41 @@ def fp_common_cases(builder, fmt):
     builder.add(f"{name}_c_infinite", builder.tile([one] * 64), builder.tile([one] * 64), c)
 
 
+def max_cancel_zero_c(builder, fmt):
+    """Maxima that cancel in three lane orders against C of +0 and -0, and one quadrant that adds up."""
+    largest = 448.0 if fmt == "E4M3" else 57344.0
+    pos = fp8_byte(largest, fmt)
+    neg = fp8_byte(-largest, fmt)
+    a = builder.tile([pos] * 64)
+    a[8:] = [pos, neg] * 32
+    b = builder.tile([pos] * 32 + [neg] * 32)
+    b[8:] = [neg, pos] * 32
+    c = builder.words(0)
+    c[:, 1::2] = 0x80000000
+    builder.add(f"{fmt.lower()}_max_cancel_zero_c", a, b, c)
+
+
+def tie_broken_by_c(builder, fmt):
+    """A sum half an FP32 unit above a representable value, pushed either way by a subnormal C."""
+    if fmt == "E4M3":
+        big, small, tiny = 128.0, 2.0 ** -8, 2.0 ** -9
+    else:
+        big, small, tiny = 1.0, 2.0 ** -8, 2.0 ** -16
+    a = builder.tile([fp8_byte(1.0, fmt), fp8_byte(tiny, fmt)] + [0] * 62)
+    a[8:, 1] = fp8_byte(3 * tiny, fmt)
+    b = builder.tile([fp8_byte(big, fmt), fp8_byte(small, fmt)] + [0] * 62)
+    c = builder.words(0)
+    c[:, :12] = [0x00000000, 0x80000000, 0x00000001, 0x80000001, 0x007FFFFF, 0x807FFFFF,
+                 0x00800000, 0x80800000, fp32_bits(2.0 ** -100), fp32_bits(-(2.0 ** -100)),
+                 0x00000002, 0x80000002]
+    c[:, 12:] = random_fp32(builder, -149, -127, (ROWS, 4))
+    builder.add(f"{fmt.lower()}_tie_broken_by_c", a, b, c)
+
+
 def e4m3_cases(builder):
     fp_common_cases(builder, "E4M3")
+    max_cancel_zero_c(builder, "E4M3")
+    tie_broken_by_c(builder, "E4M3")
 
 
 def e5m2_cases(builder):
@@ -468,6 +501,9 @@ def e5m2_cases(builder):
     c[:, 1] = fp32_bits(-(2.0 ** -21 + 2.0 ** -44))
     c[:, 2] = fp32_bits(-(2.0 ** -20))
     builder.add("e5m2_c_below_window", a, b, c)
+
+    max_cancel_zero_c(builder, "E5M2")
+    tie_broken_by_c(builder, "E5M2")
 
 
 GENERATORS = {
