@@ -36,6 +36,7 @@ class mxu_tb_lsu;
   int max_open;
   int first_read_cycle = -1;
   int last_read_rsp_cycle = -1;
+  int latency_count[int];  // requests by drawn latency
 
   function new(mxu_tb_cfg cfg);
     this.cfg = cfg;
@@ -85,6 +86,8 @@ class mxu_tb_lsu;
       e.due = cycle + latency_once[q.addr];
       latency_once.delete(q.addr);
     end
+    if (latency_count.exists(e.due - cycle)) latency_count[e.due-cycle]++;
+    else latency_count[e.due-cycle] = 1;
     e.fault = 1'b0;
     e.cause = '0;
     if (fault_once.exists(q.addr)) begin

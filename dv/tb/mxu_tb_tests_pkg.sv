@@ -298,17 +298,20 @@ package mxu_tb_tests_pkg;
     endfunction
 
     task body();
-      int  c = 0;
-      int  first;
-      real busy;
+      int   c = 0;
+      int   first;
+      int   same_c = 0;
+      int   chained = 0;
+      uop_t last;
+      real  busy;
       preload_all(N_IN_TILES);
       zero_all_c();
       settle();
       first = env.sb.mma_issues.size();
       for (int n = 0; n < 512; n++) begin
+        uop_t u;
         if ($urandom_range(99, 0) >= 60) c = $urandom_range(3, 0);
-        void'(env.push(
-            mk_mma(
+        u = mk_mma(
                 c,
                 $urandom_range(
                     7, 0
@@ -320,13 +323,25 @@ package mxu_tb_tests_pkg;
                     3, 0
                 )],
                 1'($urandom),
-                1'($urandom))
-        ));
+                1'($urandom));
+        void'(env.push(u));
+
+        // C hazards of the mix, counted to show that both kinds occur
+        if (n > 0 && u.c_tile == last.c_tile) begin
+          same_c++;
+          if (u.fmt == last.fmt && (u.fmt == FMT_INT8 || u.fmt == FMT_INT4)) chained++;
+        end
+        last = u;
       end
       settle();
       busy = array_busy(first);
       figure("array busy", busy, "%");
+      $display("MMAs on the C of the previous MMA: %0d of 511, of which %0d continue an INT chain",
+               same_c, chained);
       require(env.sb.mma_issues.size() - first == 512, "not every MMA issued");
+      require(same_c >= 200 && 511 - same_c >= 100 && chained >= 20, $sformatf(
+              "mix of %0d dependent and %0d independent MMAs, %0d chained",
+              same_c, 511 - same_c, chained));
       require(busy >= 97.0, $sformatf("array busy %0.2f%% is below 97%%", busy));
     endtask
   endclass
@@ -437,6 +452,12 @@ package mxu_tb_tests_pkg;
       for (int n = 0; n < loads * ROWS; n++)
         env.mem_write(stream + addr_t'(n * ROW_BYTES), rand_row());
       settle();
+      env.cfg.lat_shape      = LAT_UNIFORM;
+      env.cfg.lat_min        = 4;
+      env.cfg.lat_max        = 30;
+      env.cfg.reorder_window = N_TAGS;
+      env.cfg.req_ready_pct  = 100;
+      env.lsu.latency_count.delete();
       reads = env.lsu.reads;
       env.lsu.first_read_cycle = -1;
       for (int n = 0; n < loads; n++) begin
@@ -450,7 +471,27 @@ package mxu_tb_tests_pkg;
       $display("most requests outstanding: %0d", env.lsu.max_open);
       require(env.lsu.reads - reads == loads * ROWS, "not every row was read");
       require(bandwidth >= 60.0, $sformatf("load bandwidth %0.2f B/cycle is below 60", bandwidth));
+      check_latency(loads * ROWS);
     endtask
+
+    // The figure holds only if every latency from 4 to 30 was drawn and nothing else
+    function void check_latency(int requests);
+      int  total = 0;
+      real mean = 0.0;
+      foreach (env.lsu.latency_count[latency]) begin
+        total += env.lsu.latency_count[latency];
+        mean += real'(latency * env.lsu.latency_count[latency]);
+        require(latency >= 4 && latency <= 30, $sformatf("LSU latency %0d drawn", latency));
+      end
+      for (int latency = 4; latency <= 30; latency++) begin
+        require(env.lsu.latency_count.exists(latency), $sformatf(
+                "LSU latency %0d never drawn", latency));
+      end
+      mean = (total > 0) ? mean / real'(total) : 0.0;
+      figure("mean LSU latency", mean, "cycles");
+      require(total == requests, $sformatf("%0d latencies for %0d requests", total, requests));
+      require(mean > 16.0 && mean < 18.0, $sformatf("mean LSU latency %0.2f, expected near 17", mean));
+    endfunction
   endclass
 
   // INTEGER CORNERS
