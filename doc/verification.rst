@@ -224,7 +224,9 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
      - per format, an MMA followed at once and late by a STORE of its C and by a READC of row 15
      - the 22-cycle latency (eager drain, design review DR-10)
    * - busy_97
-     - 512 MMAs on preloaded tiles, 60% on the C of the previous op, random formats and signs
+     - 512 MMAs on preloaded tiles, 60% on the C of the previous op, random formats and signs.
+       The test counts the MMAs on the C of the previous op and those that continue an INT chain,
+       and fails unless both kinds and independent MMAs are present
      - the 97% array-busy target (slot-based C hazard, DR-02)
    * - b2b_same_c
      - 32 MMAs on one C covering every ordered format pair
@@ -233,12 +235,15 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
      - double-buffered loop, the next A tile is loaded while the array works on the current one
      - MMAs passing incomplete loads (DR-05), figures for array busy and port bandwidth
    * - load_bw
-     - 64 LOADs in a row, latency 4 to 30
+     - 64 LOADs in a row, latency 4 to 30. The LSU model counts the latency that it draws for each
+       request, and the test fails unless every value from 4 to 30 and no other was drawn, with a
+       mean between 16 and 18 cycles
      - the 60 bytes per cycle load target
    * - int_corners
-     - -128 x -128 across all K in INT8 and INT4 with every signedness, mixed-sign INT4, a format
-       switch INT8 to INT4 to INT8 in a chain, a zero first K-slice after a non-zero op in every
-       format with gating off and on, LOADs into a C tile under READC and STORE of the others
+     - -128 x -128 across all K in INT8 with every signedness and -8 x -8 in INT4 signed and
+       mixed, mixed-sign INT4, a format switch INT8 to INT4 to INT8 in a chain, a zero first
+       K-slice after a non-zero op in every format with gating off and on, LOADs into a C tile
+       under READC and STORE of the others
      - Booth's most negative digit, chain format switch, DR-01, DR-03
    * - fault_row15, fault_row0
      - a LOAD faulting on row 15 or row 0 with a dependent MMA, a STORE and an unrelated LOAD
@@ -347,9 +352,41 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
      - every op reported issued exactly once, nothing issues in the cycle after a flush, a flush
        in the cycle that selects the second op delays it, and C0 matches the model whether the
        chain is cut or not (DR-17)
+   * - corner_booth_min
+     - -128 x -128 over all K in INT8 and -8 x -8 in INT4, in all four signedness modes on C tiles
+       whose words sit next to 2^31, then a chain of six such ops on one C with the signedness
+       changing at every op and the format twice
+     - Booth's most negative digit and INT32 wrap, checked against the closed-form sum as well as
+       the model, the chain issued 16 cycles apart
+   * - corner_chain_switch
+     - three back-to-back runs on one C: INT8 chain, INT4 chain, INT8 chain, then a format switch
+       at every op, then an INT8 chain broken by one E4M3 op
+     - a format switch in the middle of a chain, each run issued 16 cycles apart, every C row
+       known to the model and read back
+   * - corner_fault_row15
+     - a LOAD of an input tile faulting on row 15 with two MMAs that read the tile as A and as B, a
+       STORE of the tile and an unrelated LOAD queued, and a LOAD of a C tile faulting on row 15
+       with a READC of row 15, an MMA on that C and its STORE queued, each once at random latency
+       and once with row 15 answered last
+     - no reader of the tile issues before the replayed LOAD is done, RESTART and FAULT_INFO
+       against the specification, the dependent results known to the model
+   * - corner_latency_data
+     - per format, a READC of row 15 and a STORE of C pushed right behind an MMA whose finite
+       operands change at least 12 words of row 15
+     - the 22-cycle latency with data that would show a row read before its write-back
 
 Every drain test checks its C tiles against the reference model and first requires that the
 model knows every word it compares.
+
+The vector files in ``dv/tests/cases`` are written by ``dv/scripts/gen_cases.py``. It computes the
+INT results as NumPy integer matrix products, and the FP results by decoding FP8 with ml-dtypes,
+summing every product and C exactly in Python fractions and rounding once to FP32. ``tb_model``
+checks the reference model against every case, and ``fp_vectors`` runs every case through the
+unit and compares the stored C and FFLAGS with the file. Among the FP cases in both formats are
+maxima that cancel to an exact zero against C of +0, -0 and nonzero values (``max_cancel_exact``
+and ``max_cancel_zero_c``), C at the largest finite FP32 value of either sign under a sum that
+nearly cancels (``c_near_overflow`` and ``largest_sum_largest_c``), and a sum half a unit above
+an FP32 value, which a subnormal C of either sign must round up or down (``tie_broken_by_c``).
 
 The unit testbenches carry directed drain cases:
 
