@@ -387,6 +387,9 @@ maxima that cancel to an exact zero against C of +0, -0 and nonzero values (``ma
 and ``max_cancel_zero_c``), C at the largest finite FP32 value of either sign under a sum that
 nearly cancels (``c_near_overflow`` and ``largest_sum_largest_c``), and a sum half a unit above
 an FP32 value, which a subnormal C of either sign must round up or down (``tie_broken_by_c``).
+The E4M3 file also takes every value of the top binade (S.1111.000 to S.1111.110) times zero and
+times one, which must give zero products and finite sums with no flag, because E4M3 has no
+infinity (``e4m3_top_binade_finite``).
 
 The unit testbenches carry directed drain cases:
 

@@ -457,6 +457,17 @@ def e4m3_cases(builder):
     max_cancel_zero_c(builder, "E4M3")
     tie_broken_by_c(builder, "E4M3")
 
+    # the top binade is finite: times zero it gives a zero product, times one its own value
+    top = [0x78, 0x79, 0x7A, 0x7B, 0x7C, 0x7D, 0x7E, 0xF8, 0xF9, 0xFA, 0xFB, 0xFC, 0xFD, 0xFE]
+    a = builder.tile([top[k % len(top)] for k in range(64)])
+    for i in range(ROWS):
+        a[i] = np.roll(a[i], i)
+    b = builder.tile([0x00, 0x80] * 32)
+    b[8:] = fp8_byte(1.0, "E4M3")
+    c = builder.words(0)
+    c[:, 1::2] = 0x80000000
+    builder.add("e4m3_top_binade_finite", a, b, c)
+
 
 def e5m2_cases(builder):
     fp_common_cases(builder, "E5M2")
