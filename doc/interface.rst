@@ -326,9 +326,9 @@ or to read-only registers are ignored.
      - Reset
    * - 0x000
      - ID
-     - [7:0] release, major in [7:4] and minor in [3:0] (0x10), [15:8] array rows, [23:16] array columns, [31:24] INT8 K pairs a step
+     - [7:0] release, major in [7:4] and minor in [3:0] (0x01, before release 1.0), [15:8] array rows, [23:16] array columns, [31:24] INT8 K pairs a step
      - RO
-     - 0x04101010 at full size
+     - 0x04101001 at full size
    * - 0x001
      - CFG
      - [0] GATE_EN, accumulator clock gating on zero Booth digits
