@@ -170,4 +170,20 @@ package mxu_tb_pkg;
     endfunction
   endclass
 
+  // TEST CONSTRUCTION
+  // A test class whose constructor takes the environment alone, or with the test name
+  class mxu_tb_maker #(type T = mxu_tb_test);
+    static function mxu_tb_test make(mxu_tb_env env);
+      T test = new(env);
+      return test;
+    endfunction
+  endclass
+
+  class mxu_tb_named_maker #(type T = mxu_tb_test);
+    static function mxu_tb_test make(mxu_tb_env env, string name);
+      T test = new(env, name);
+      return test;
+    endfunction
+  endclass
+
 endpackage

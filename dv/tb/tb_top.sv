@@ -3,6 +3,15 @@ module tb_top;
   import mxu_pkg::*;
   import mxu_tb_pkg::*;
   import mxu_tb_tests_pkg::*;
+  import mxu_tb_fp_tests_pkg::*;
+  import mxu_tb_csr_tests_pkg::*;
+  import mxu_tb_replay_tests_pkg::*;
+  import mxu_tb_order_tests_pkg::*;
+  import mxu_tb_cover_tests_pkg::*;
+  import mxu_tb_crand_tests_pkg::*;
+  import mxu_tb_drain_tests_pkg::*;
+  import mxu_tb_meet_tests_pkg::*;
+  import mxu_tb_corner_tests_pkg::*;
 
 
   logic clk = 1'b0;
@@ -46,6 +55,107 @@ module tb_top;
     return line;
   endfunction
 
+  // TEST SELECTION
+  function automatic mxu_tb_test make_test(mxu_tb_env env, string name);
+    case (name)
+      "smoke_int8": return mxu_tb_maker#(smoke_int8_test)::make(env);
+      "rand_int8": begin
+        rand_stream_test t = new(env, name, 300, 1'b1, 1'b0);
+        return t;
+      end
+      "rand_int": begin
+        rand_stream_test t = new(env, name, 400, 1'b0, 1'b1);
+        return t;
+      end
+      "reset_mid": return mxu_tb_maker#(reset_mid_test)::make(env);
+      "latency_22": return mxu_tb_maker#(latency_22_test)::make(env);
+      "busy_97": return mxu_tb_maker#(busy_97_test)::make(env);
+      "b2b_same_c": return mxu_tb_maker#(b2b_same_c_test)::make(env);
+      "dbuf_stream": return mxu_tb_maker#(dbuf_stream_test)::make(env);
+      "load_bw": return mxu_tb_maker#(load_bw_test)::make(env);
+      "int_corners": return mxu_tb_maker#(int_corners_test)::make(env);
+      "fault_row15": begin
+        fault_row_test t = new(env, name, 15);
+        return t;
+      end
+      "fault_row0": begin
+        fault_row_test t = new(env, name, 0);
+        return t;
+      end
+      "fault_two": return mxu_tb_maker#(fault_two_test)::make(env);
+      "fault_pass_readc": return mxu_tb_maker#(fault_pass_readc_test)::make(env);
+      "fault_restart_row": return mxu_tb_maker#(fault_restart_row_test)::make(env);
+      "flush_offer": return mxu_tb_maker#(flush_offer_test)::make(env);
+      "flush_fault": return mxu_tb_maker#(flush_fault_test)::make(env);
+      "flush_issue": return mxu_tb_maker#(flush_issue_test)::make(env);
+      "fault_soak": return mxu_tb_maker#(fault_soak_test)::make(env);
+      "store_overlap": return mxu_tb_maker#(store_overlap_test)::make(env);
+      "fp_random": begin
+        fp_random_test t = new(env, name, 300);
+        return t;
+      end
+      "fp_vectors": return mxu_tb_maker#(fp_vectors_test)::make(env);
+      "fp_gating": return mxu_tb_maker#(fp_gating_test)::make(env);
+      "fp_format_switch": return mxu_tb_maker#(fp_format_switch_test)::make(env);
+      "csr_reset": return mxu_tb_maker#(csr_reset_test)::make(env);
+      "csr_access": return mxu_tb_maker#(csr_access_test)::make(env);
+      "csr_fflags": return mxu_tb_maker#(csr_fflags_test)::make(env);
+      "csr_order": return mxu_tb_maker#(csr_order_test)::make(env);
+      "replay_flush_early": return mxu_tb_maker#(replay_flush_early_test)::make(env);
+      "replay_war_short": return mxu_tb_maker#(replay_war_short_test)::make(env);
+      "replay_store_load": return mxu_tb_maker#(replay_store_load_test)::make(env);
+      "replay_two_faults_younger_first":
+      return mxu_tb_maker#(replay_two_faults_younger_first_test)::make(env);
+      "order_two_loads": return mxu_tb_maker#(order_two_loads_test)::make(env);
+      "order_load_store": return mxu_tb_maker#(order_load_store_test)::make(env);
+      "cover_all_tags": return mxu_tb_maker#(cover_all_tags_test)::make(env);
+      "cover_reserved_tiles": return mxu_tb_maker#(cover_reserved_tiles_test)::make(env);
+      "cover_flush_trap": return mxu_tb_maker#(cover_flush_trap_test)::make(env);
+      "crand_mix": return mxu_tb_named_maker#(crand_mix_test)::make(env, name);
+      "crand_fp": return mxu_tb_named_maker#(crand_fp_test)::make(env, name);
+      "crand_mem": return mxu_tb_named_maker#(crand_mem_test)::make(env, name);
+      "crand_dense": return mxu_tb_named_maker#(crand_dense_test)::make(env, name);
+      "crand_fault_flush": return mxu_tb_named_maker#(crand_fault_flush_test)::make(env, name);
+      "crand_reset": return mxu_tb_named_maker#(crand_reset_test)::make(env, name);
+      "drain_reuse": return mxu_tb_maker#(drain_reuse_test)::make(env);
+      "reset_beat0": begin
+        reset_beat_test t = new(env, name, 0);
+        return t;
+      end
+      "reset_beat1": begin
+        reset_beat_test t = new(env, name, 1);
+        return t;
+      end
+      "flush_chain_int8": begin
+        flush_chain_test t = new(env, name, FMT_INT8);
+        return t;
+      end
+      "flush_chain_e4m3": begin
+        flush_chain_test t = new(env, name, FMT_E4M3);
+        return t;
+      end
+      "meet_store_source": return mxu_tb_maker#(meet_store_source_test)::make(env);
+      "meet_c_order": return mxu_tb_maker#(meet_c_order_test)::make(env);
+      "meet_two_loads": return mxu_tb_maker#(meet_two_loads_test)::make(env);
+      "meet_queue_full": return mxu_tb_maker#(meet_queue_full_test)::make(env);
+      "meet_flush_issue": return mxu_tb_maker#(meet_flush_issue_test)::make(env);
+      "meet_freeze_chain_int8": begin
+        meet_freeze_chain_test t = new(env, name, FMT_INT8);
+        return t;
+      end
+      "meet_freeze_chain_e4m3": begin
+        meet_freeze_chain_test t = new(env, name, FMT_E4M3);
+        return t;
+      end
+      "meet_csr_fault": return mxu_tb_maker#(meet_csr_fault_test)::make(env);
+      "corner_booth_min": return mxu_tb_maker#(corner_booth_min_test)::make(env);
+      "corner_chain_switch": return mxu_tb_maker#(corner_chain_switch_test)::make(env);
+      "corner_fault_row15": return mxu_tb_maker#(corner_fault_row15_test)::make(env);
+      "corner_latency_data": return mxu_tb_maker#(corner_latency_data_test)::make(env);
+      default: return null;
+    endcase
+  endfunction
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke_int8";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -55,18 +165,12 @@ module tb_top;
     env = new(bus);
     env.trace = $test$plusargs("TRACE");
     test = make_test(env, test_name);
-    if (test == null) test = mxu_tb_fp_tests_pkg::make_test(env, test_name);
-    if (test == null) test = mxu_tb_csr_tests_pkg::make_test(env, test_name);
-    if (test == null) test = mxu_tb_replay_tests_pkg::make_test(env, test_name);
-    if (test == null) test = mxu_tb_order_tests_pkg::make_test(env, test_name);
-    if (test == null) test = mxu_tb_cover_tests_pkg::make_test(env, test_name);
-    if (test == null) test = mxu_tb_crand_tests_pkg::make_test(env, test_name);
-    if (test == null) test = mxu_tb_drain_tests_pkg::make_test(env, test_name);
-    if (test == null) test = mxu_tb_meet_tests_pkg::make_test(env, test_name);
-    if (test == null) test = mxu_tb_corner_tests_pkg::make_test(env, test_name);
     if (test == null) begin
       $display("RESULT: FAIL %s unknown test", test_name);
       $fatal(1, "unknown test");
+    end else if (test.name != test_name) begin
+      $display("RESULT: FAIL %s selects the test %s", test_name, test.name);
+      $fatal(1, "wrong test");
     end else begin
       $display("test %s seed %0d", test_name, seed);
     end

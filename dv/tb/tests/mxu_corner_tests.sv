@@ -401,27 +401,4 @@ package mxu_tb_corner_tests_pkg;
     endtask
   endclass
 
-  // TEST SELECTION
-  function automatic mxu_tb_test make_test(mxu_tb_env env, string name);
-    case (name)
-      "corner_booth_min": begin
-        corner_booth_min_test t = new(env);
-        return t;
-      end
-      "corner_chain_switch": begin
-        corner_chain_switch_test t = new(env);
-        return t;
-      end
-      "corner_fault_row15": begin
-        corner_fault_row15_test t = new(env);
-        return t;
-      end
-      "corner_latency_data": begin
-        corner_latency_data_test t = new(env);
-        return t;
-      end
-      default: return null;
-    endcase
-  endfunction
-
 endpackage

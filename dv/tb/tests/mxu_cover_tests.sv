@@ -95,23 +95,4 @@ package mxu_tb_cover_tests_pkg;
     endtask
   endclass
 
-  // TEST SELECTION
-  function automatic mxu_tb_test make_test(mxu_tb_env env, string name);
-    case (name)
-      "cover_all_tags": begin
-        cover_all_tags_test t = new(env);
-        return t;
-      end
-      "cover_reserved_tiles": begin
-        cover_reserved_tiles_test t = new(env);
-        return t;
-      end
-      "cover_flush_trap": begin
-        cover_flush_trap_test t = new(env);
-        return t;
-      end
-      default: return null;
-    endcase
-  endfunction
-
 endpackage

@@ -305,35 +305,4 @@ package mxu_tb_crand_tests_pkg;
     endtask
   endclass
 
-  // TEST SELECTION
-  function automatic mxu_tb_test make_test(mxu_tb_env env, string name);
-    case (name)
-      "crand_mix": begin
-        crand_mix_test t = new(env, name);
-        return t;
-      end
-      "crand_fp": begin
-        crand_fp_test t = new(env, name);
-        return t;
-      end
-      "crand_mem": begin
-        crand_mem_test t = new(env, name);
-        return t;
-      end
-      "crand_dense": begin
-        crand_dense_test t = new(env, name);
-        return t;
-      end
-      "crand_fault_flush": begin
-        crand_fault_flush_test t = new(env, name);
-        return t;
-      end
-      "crand_reset": begin
-        crand_reset_test t = new(env, name);
-        return t;
-      end
-      default: return null;
-    endcase
-  endfunction
-
 endpackage

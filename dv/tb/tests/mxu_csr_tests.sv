@@ -327,27 +327,4 @@ package mxu_tb_csr_tests_pkg;
     endtask
   endclass
 
-  // TEST SELECTION
-  function automatic mxu_tb_test make_test(mxu_tb_env env, string name);
-    case (name)
-      "csr_reset": begin
-        csr_reset_test t = new(env);
-        return t;
-      end
-      "csr_access": begin
-        csr_access_test t = new(env);
-        return t;
-      end
-      "csr_fflags": begin
-        csr_fflags_test t = new(env);
-        return t;
-      end
-      "csr_order": begin
-        csr_order_test t = new(env);
-        return t;
-      end
-      default: return null;
-    endcase
-  endfunction
-
 endpackage

@@ -527,31 +527,4 @@ package mxu_tb_drain_tests_pkg;
     endtask
   endclass
 
-  // TEST SELECTION
-  function automatic mxu_tb_test make_test(mxu_tb_env env, string name);
-    case (name)
-      "drain_reuse": begin
-        drain_reuse_test t = new(env);
-        return t;
-      end
-      "reset_beat0": begin
-        reset_beat_test t = new(env, name, 0);
-        return t;
-      end
-      "reset_beat1": begin
-        reset_beat_test t = new(env, name, 1);
-        return t;
-      end
-      "flush_chain_int8": begin
-        flush_chain_test t = new(env, name, FMT_INT8);
-        return t;
-      end
-      "flush_chain_e4m3": begin
-        flush_chain_test t = new(env, name, FMT_E4M3);
-        return t;
-      end
-      default: return null;
-    endcase
-  endfunction
-
 endpackage

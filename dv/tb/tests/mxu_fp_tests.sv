@@ -462,27 +462,4 @@ package mxu_tb_fp_tests_pkg;
     endtask
   endclass
 
-  // TEST SELECTION
-  function automatic mxu_tb_test make_test(mxu_tb_env env, string name);
-    case (name)
-      "fp_random": begin
-        fp_random_test t = new(env, name, 300);
-        return t;
-      end
-      "fp_vectors": begin
-        fp_vectors_test t = new(env);
-        return t;
-      end
-      "fp_gating": begin
-        fp_gating_test t = new(env);
-        return t;
-      end
-      "fp_format_switch": begin
-        fp_format_switch_test t = new(env);
-        return t;
-      end
-      default: return null;
-    endcase
-  endfunction
-
 endpackage

@@ -641,43 +641,4 @@ package mxu_tb_meet_tests_pkg;
     endtask
   endclass
 
-  // TEST SELECTION
-  function automatic mxu_tb_test make_test(mxu_tb_env env, string name);
-    case (name)
-      "meet_store_source": begin
-        meet_store_source_test t = new(env);
-        return t;
-      end
-      "meet_c_order": begin
-        meet_c_order_test t = new(env);
-        return t;
-      end
-      "meet_two_loads": begin
-        meet_two_loads_test t = new(env);
-        return t;
-      end
-      "meet_queue_full": begin
-        meet_queue_full_test t = new(env);
-        return t;
-      end
-      "meet_flush_issue": begin
-        meet_flush_issue_test t = new(env);
-        return t;
-      end
-      "meet_freeze_chain_int8": begin
-        meet_freeze_chain_test t = new(env, name, FMT_INT8);
-        return t;
-      end
-      "meet_freeze_chain_e4m3": begin
-        meet_freeze_chain_test t = new(env, name, FMT_E4M3);
-        return t;
-      end
-      "meet_csr_fault": begin
-        meet_csr_fault_test t = new(env);
-        return t;
-      end
-      default: return null;
-    endcase
-  endfunction
-
 endpackage

@@ -152,19 +152,4 @@ package mxu_tb_order_tests_pkg;
     endtask
   endclass
 
-  // TEST SELECTION
-  function automatic mxu_tb_test make_test(mxu_tb_env env, string name);
-    case (name)
-      "order_two_loads": begin
-        order_two_loads_test t = new(env);
-        return t;
-      end
-      "order_load_store": begin
-        order_load_store_test t = new(env);
-        return t;
-      end
-      default: return null;
-    endcase
-  endfunction
-
 endpackage

@@ -297,27 +297,4 @@ package mxu_tb_replay_tests_pkg;
     endtask
   endclass
 
-  // TEST SELECTION
-  function automatic mxu_tb_test make_test(mxu_tb_env env, string name);
-    case (name)
-      "replay_flush_early": begin
-        replay_flush_early_test t = new(env);
-        return t;
-      end
-      "replay_war_short": begin
-        replay_war_short_test t = new(env);
-        return t;
-      end
-      "replay_store_load": begin
-        replay_store_load_test t = new(env);
-        return t;
-      end
-      "replay_two_faults_younger_first": begin
-        replay_two_faults_younger_first_test t = new(env);
-        return t;
-      end
-      default: return null;
-    endcase
-  endfunction
-
 endpackage
