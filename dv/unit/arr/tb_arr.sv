@@ -384,44 +384,19 @@ module tb_arr #(
       op_count++;
     endtask
 
+    // Random bits for every field of a beat, 33 words for the full-size one
+    function automatic beat_t random_beat();
+      return beat_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                      $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                      $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                      $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                      $urandom, $urandom, $urandom, $urandom, $urandom});
+    endfunction
+
     task automatic add_idle(int cycles);
       beat_t idle;
       for (int i = 0; i < cycles; i++) begin
-        idle = beat_t'({
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom
-        });
+        idle = random_beat();
         idle.ctl = '0;
         script.push_back(idle);
       end
@@ -432,41 +407,7 @@ module tb_arr #(
     task automatic add_store();
       beat_t store;
       for (int step = 0; step < STEPS; step++) begin
-        store = beat_t'({
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom,
-          $urandom
-        });
+        store = random_beat();
         store.ctl.valid = 1'b1;
         store.ctl.store = 1'b1;
         store.ctl.step = step_t'(step);
