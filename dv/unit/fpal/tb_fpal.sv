@@ -163,40 +163,31 @@ module tb_fpal;
       return row;
     endfunction
 
+    // A nonzero, non-NaN byte with the given exponent field and a random sign and mantissa
+    function automatic logic [7:0] exponent_byte(fmt_e fmt, int exp_field);
+      int man_bits;
+      logic [7:0] x;
+      man_bits = (fmt == FMT_E5M2) ? 2 : 3;
+      do begin
+        x = {1'($urandom), 7'(exp_field << man_bits)} | 8'($urandom_range(0, (1 << man_bits) - 1));
+      end while (dp_model::fp8_decode(x, fmt).nan || dp_model::fp8_decode(x, fmt).zero);
+      return x;
+    endfunction
+
     // Every pair of exponent fields, one product per op, in a lane and step that move.
     task automatic placement_sweep(fmt_e fmt);
       int exp_max;
-      int man_bits;
-      exp_max  = (fmt == FMT_E5M2) ? 30 : 15;
-      man_bits = (fmt == FMT_E5M2) ? 2 : 3;
+      exp_max = (fmt == FMT_E5M2) ? 30 : 15;
       for (int exp_a = 0; exp_a <= exp_max; exp_a++) begin
         for (int exp_b = 0; exp_b <= exp_max; exp_b++) begin
           row_data_t a_row;
           row_data_t b_row;
           int k;
-          logic [7:0] a_byte;
-          logic [7:0] b_byte;
           a_row = '0;
           b_row = '0;
           k = (exp_a * 7 + exp_b * 3) % K_BYTES;
-          do begin
-            a_byte = {1'($urandom), 7'(exp_a << man_bits)} |
-                8'($urandom_range(0, (1 << man_bits) - 1));
-          end while (dp_model::fp8_decode(
-              a_byte, fmt
-          ).nan || dp_model::fp8_decode(
-              a_byte, fmt
-          ).zero);
-          do begin
-            b_byte = {1'($urandom), 7'(exp_b << man_bits)} |
-                8'($urandom_range(0, (1 << man_bits) - 1));
-          end while (dp_model::fp8_decode(
-              b_byte, fmt
-          ).nan || dp_model::fp8_decode(
-              b_byte, fmt
-          ).zero);
-          a_row[8*k+:8] = a_byte;
-          b_row[8*k+:8] = b_byte;
+          a_row[8*k+:8] = exponent_byte(fmt, exp_a);
+          b_row[8*k+:8] = exponent_byte(fmt, exp_b);
           add_op("placement", fmt, a_row, b_row);
         end
       end
