@@ -4,6 +4,7 @@ module tb_res #(
     parameter int COLS = mxu_pkg::COLS
 );
   import mxu_pkg::*;
+  import mxu_res_vectors_pkg::*;
 
   localparam int PAIRS = ROWS / 2;
   localparam int PERIOD = 16;  // drain spacing of back-to-back MMAs
@@ -16,14 +17,6 @@ module tb_res #(
   localparam c_tile_t SPARE_TILE = 2'd3;
 
   typedef logic [WORD_W-1:0] word_t;
-
-  typedef struct {
-    fmt_e    fmt;
-    pe_out_t pe;
-    word_t   c;
-    word_t   result;
-    fflags_t fflags;
-  } vector_t;
 
   // One planned or running drain
   typedef struct {
@@ -76,8 +69,8 @@ module tb_res #(
   bit known[N_C_TILES][ROWS];
   drain_plan_t plan;  // next drain
   drain_plan_t flight;  // drain between capture and write-back
-  vector_t pool_e4m3[$];
-  vector_t pool_e5m2[$];
+  lane_vector_t pool_e4m3[$];
+  lane_vector_t pool_e5m2[$];
   int pool_index[2];
 
   // expected row read
@@ -126,46 +119,16 @@ module tb_res #(
 
   // VECTOR FILES
   task automatic read_cases(input string path);
-    int fd;
-    string text;
-    int code;
-    logic [WIN_W-1:0] sum;
-    logic [WIN_W-1:0] carry;
-    logic [10:0] side;
-    logic [31:0] c_bits;
-    logic [31:0] expect_bits;
-    logic [3:0] flag_bits;
-    vector_t v;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("RESULT: FAIL tb_res cannot open %s", path);
-      $fatal(1);
+    lane_vector_t vectors[$];
+    read_lane_vectors("tb_res", path, vectors);
+    foreach (vectors[n]) begin
+      if (vectors[n].fmt == FMT_E4M3) pool_e4m3.push_back(vectors[n]);
+      if (vectors[n].fmt == FMT_E5M2) pool_e5m2.push_back(vectors[n]);
     end
-    while ($fgets(
-        text, fd
-    ) > 0) begin
-      if (text.len() < 2 || text[0] == "#") continue;
-      if ($sscanf(
-              text, "%d %h %h %h %h %h %h", code, sum, carry, side, c_bits, expect_bits, flag_bits
-          ) != 7) begin
-        $display("RESULT: FAIL tb_res bad line in %s", path);
-        $fatal(1);
-      end
-      v.fmt = fmt_e'(code[1:0]);
-      v.pe.sum = sum;
-      v.pe.carry = carry;
-      v.pe.side = fp_side_t'(side);
-      v.c = c_bits;
-      v.result = expect_bits;
-      v.fflags = fflags_t'(flag_bits[2:0]);
-      if (v.fmt == FMT_E4M3) pool_e4m3.push_back(v);
-      if (v.fmt == FMT_E5M2) pool_e5m2.push_back(v);
-    end
-    $fclose(fd);
   endtask
 
-  function automatic vector_t next_vector(input fmt_e fmt);
-    vector_t v;
+  function automatic lane_vector_t next_vector(input fmt_e fmt);
+    lane_vector_t v;
     if (fmt == FMT_E4M3) begin
       v = pool_e4m3[pool_index[0]];
       pool_index[0] = (pool_index[0] + 1) % pool_e4m3.size();
@@ -181,7 +144,7 @@ module tb_res #(
   // the load port first, so FP vectors can supply both C and the expected result.
   function automatic void plan_drain(input int at, input bit prepared, input bit fp_allowed);
     int pick;
-    vector_t v;
+    lane_vector_t v;
     plan.active = 1'b1;
     plan.cycle = at;
     plan.prepared = prepared;

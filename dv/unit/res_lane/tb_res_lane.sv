@@ -1,18 +1,10 @@
 // Result lane testbench against the generated FP8 and INT vectors.
 module tb_res_lane;
   import mxu_pkg::*;
+  import mxu_res_vectors_pkg::*;
 
   localparam int TIMEOUT = 100_000;
   localparam int MAX_REPORTS = 10;
-
-  typedef struct {
-    fmt_e              fmt;
-    pe_out_t           pe;
-    logic [WORD_W-1:0] c;
-    logic [WORD_W-1:0] result;
-    fflags_t           fflags;
-    int                line;
-  } vector_t;
 
   logic                 clk;
   logic                 rst_n;
@@ -24,8 +16,8 @@ module tb_res_lane;
   logic    [WORD_W-1:0] result;
   fflags_t              fflags;
 
-  vector_t              vectors   [$];
-  vector_t              pending   [$];
+  lane_vector_t         vectors   [$];
+  lane_vector_t         pending   [$];
   int                   errors;
   int                   checked;
   int                   cycle;
@@ -47,52 +39,9 @@ module tb_res_lane;
     forever #5 clk = !clk;
   end
 
-  // VECTOR FILES
-  task automatic read_cases(input string path);
-    int fd;
-    int line_no;
-    string text;
-    int code;
-    logic [WIN_W-1:0] sum;
-    logic [WIN_W-1:0] carry;
-    logic [10:0] side;
-    logic [31:0] c_bits;
-    logic [31:0] expect_bits;
-    logic [3:0] flag_bits;
-    vector_t v;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("RESULT: FAIL tb_res_lane cannot open %s", path);
-      $fatal(1);
-    end
-    line_no = 0;
-    while ($fgets(
-        text, fd
-    ) > 0) begin
-      line_no++;
-      if (text.len() < 2 || text[0] == "#") continue;
-      if ($sscanf(
-              text, "%d %h %h %h %h %h %h", code, sum, carry, side, c_bits, expect_bits, flag_bits
-          ) != 7) begin
-        $display("RESULT: FAIL tb_res_lane bad line %0d of %s", line_no, path);
-        $fatal(1);
-      end
-      v.fmt = fmt_e'(code[1:0]);
-      v.pe.sum = sum;
-      v.pe.carry = carry;
-      v.pe.side = fp_side_t'(side);
-      v.c = c_bits;
-      v.result = expect_bits;
-      v.fflags = fflags_t'(flag_bits[2:0]);
-      v.line = line_no;
-      vectors.push_back(v);
-    end
-    $fclose(fd);
-  endtask
-
   // CHECKER
   task automatic check_output();
-    vector_t v;
+    lane_vector_t v;
     if (!out_valid) return;
     if (pending.size() == 0) begin
       errors++;
@@ -122,8 +71,8 @@ module tb_res_lane;
     string dir;
     int index;
     if (!$value$plusargs("cases=%s", dir)) dir = "dv/tests/cases";
-    read_cases({dir, "/res_lane_directed.txt"});
-    read_cases({dir, "/res_lane_random.txt"});
+    read_lane_vectors("tb_res_lane", {dir, "/res_lane_directed.txt"}, vectors);
+    read_lane_vectors("tb_res_lane", {dir, "/res_lane_random.txt"}, vectors);
     errors  = 0;
     checked = 0;
     cycle   = 0;
