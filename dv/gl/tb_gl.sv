@@ -335,6 +335,14 @@ module tb_gl;
     cycle++;
   endtask
 
+  task automatic run_cycle();
+    @(negedge clk);
+    sample_cycle();
+    @(posedge clk);
+    #1;
+    drive_cycle();
+  endtask
+
   // MAIN
   string cases_path;
   string case_name;
@@ -388,11 +396,7 @@ module tb_gl;
     // TRAFFIC
     while (!(done_count == N_MEM_OPS && idle === 1'b1 && outstanding == 0) &&
            cycle < TIMEOUT_CYCLES) begin
-      @(negedge clk);
-      sample_cycle();
-      @(posedge clk);
-      #1;
-      drive_cycle();
+      run_cycle();
     end
     if (cycle >= TIMEOUT_CYCLES) begin
       fail($sformatf("timeout: %0d of %0d ops sent, %0d issued, %0d of %0d done", sent, N_UOPS,
@@ -403,11 +407,7 @@ module tb_gl;
 
     // A few idle cycles after the work, still checked for unknown outputs
     repeat (8) begin
-      @(negedge clk);
-      sample_cycle();
-      @(posedge clk);
-      #1;
-      drive_cycle();
+      run_cycle();
     end
 
     // STORED C
