@@ -169,13 +169,20 @@ package mxu_tb_csr_tests_pkg;
 
   // STICKY FLAGS
   class csr_fflags_test extends mxu_csr_base_test;
+    int reads[$];
+    csr_data_t expected[$];
+
     function new(mxu_tb_env env);
       super.new(env, "csr_fflags");
     endfunction
 
+    // FFLAGS behind the ops pushed so far, and the value it must read
+    function void read_fflags(csr_data_t value);
+      reads.push_back(read_csr(CSR_FFLAGS));
+      expected.push_back(value);
+    endfunction
+
     task body();
-      int reads[$];
-      csr_data_t expected[$];
       watch_results();
 
       fill_lane0(0, E4M3_ONE);
@@ -188,39 +195,28 @@ package mxu_tb_csr_tests_pkg;
       void'(env.push(mk_zero(3)));
 
       // each step: an op, then FFLAGS as it must read afterwards
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h0);
+      read_fflags(32'h0);
       void'(env.push(mk_mma(1, 0, 1, FMT_E4M3)));
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h0);
+      read_fflags(32'h0);
       void'(env.push(mk_mma(0, 0, 1, FMT_E4M3)));
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h1);
+      read_fflags(32'h1);
       void'(env.push(mk_mma(1, 0, 1, FMT_E4M3)));
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h1);
+      read_fflags(32'h1);
       void'(env.push(mk_mma(1, 0, 1, FMT_INT8)));
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h1);
+      read_fflags(32'h1);
       void'(env.push(mk_csrw(CSR_FFLAGS, '0)));
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h0);
+      read_fflags(32'h0);
       void'(env.push(mk_mma(2, 0, 1, FMT_E4M3)));
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h4);
+      read_fflags(32'h4);
       void'(env.push(mk_csrw(CSR_FFLAGS, 32'h2)));
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h2);
+      read_fflags(32'h2);
       fill_c(0, FP32_2P24);
       void'(env.push(mk_mma(0, 0, 1, FMT_E4M3)));
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h3);
+      read_fflags(32'h3);
       void'(env.push(mk_mma(3, 2, 3, FMT_E5M2)));
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h7);
+      read_fflags(32'h7);
       void'(env.push(mk_csrw(CSR_FFLAGS, 32'hFFFF_FFF8)));
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h0);
+      read_fflags(32'h0);
       settle();
 
       foreach (reads[n]) expect_csr(reads[n], expected[n], '1, $sformatf("FFLAGS step %0d", n));
