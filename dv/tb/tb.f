@@ -6,6 +6,7 @@
 dv/tb/mxu_ref_model.sv
 dv/tb/mxu_tb_if.sv
 dv/tb/mxu_tb_pkg.sv
+dv/tb/mxu_tb_cases_pkg.sv
 dv/tb/mxu_tb_tests_pkg.sv
 dv/tb/tests/mxu_fp_tests.sv
 dv/tb/tests/mxu_csr_tests.sv

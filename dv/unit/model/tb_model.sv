@@ -2,14 +2,9 @@
 module tb_model;
   import mxu_pkg::*;
   import mxu_ref_pkg::*;
+  import mxu_tb_cases_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 20000;
-  localparam string CASE_FILES[4] = '{
-      "mma_int8.txt",
-      "mma_int4.txt",
-      "mma_e4m3.txt",
-      "mma_e5m2.txt"
-  };
 
   logic clk = 1'b0;
   int cycles = 0;
@@ -100,84 +95,40 @@ module tb_model;
 
   // VECTOR FILES
   task automatic run_case_file(string path, string expected_fmt);
-    int fd;
-    string line;
-    string key;
-    string name;
-    string fmt_name;
-    int a_signed;
-    int b_signed;
-    int row;
-    row_data_t value;
-    row_data_t a_rows[ROWS];
-    row_data_t b_rows[ROWS];
-    row_data_t c_rows[ROWS];
-    row_data_t d_rows[ROWS];
-    int nv;
-    int of;
-    int nx;
-    int cases = 0;
+    mma_case_t cases[$];
+    bit readable = read_cases(path, cases);
+    check(readable, $sformatf("read %s", path));
+    if (!readable) return;
 
-    fd = $fopen(path, "r");
-    check(fd != 0, $sformatf("open %s", path));
-    if (fd == 0) return;
-
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      if (line.len() < 2 || line.getc(0) == "#") continue;
-      void'($sscanf(line, "%s", key));
-      if (key == "case") begin
-        void'($sscanf(line, "case %s %s %d %d", name, fmt_name, a_signed, b_signed));
-      end else if (key == "a" || key == "b" || key == "c" || key == "d") begin
-        void'($sscanf(line, "%s %d %h", key, row, value));
-        case (key)
-          "a": a_rows[row] = value;
-          "b": b_rows[row] = value;
-          "c": c_rows[row] = value;
-          default: d_rows[row] = value;
-        endcase
-      end else if (key == "flags") begin
-        void'($sscanf(line, "flags %d %d %d", nv, of, nx));
-        check(fmt_name == expected_fmt, $sformatf("%s: format %s in %s", name, fmt_name, path));
-        run_case(name, fmt_name, a_signed[0], b_signed[0], a_rows, b_rows, c_rows, d_rows, {
-                 nv[0], of[0], nx[0]}, cases);
-        cases++;
-        @(posedge clk);
-      end
+    foreach (cases[n]) begin
+      check(cases[n].fmt_name == expected_fmt, $sformatf(
+            "%s: format %s in %s", cases[n].name, cases[n].fmt_name, path));
+      run_case(cases[n], n);
+      @(posedge clk);
     end
-    $fclose(fd);
-    check(cases >= 10, $sformatf("%s holds %0d cases", path, cases));
-    $display("%s: %0d cases", path, cases);
+    check(cases.size() >= 10, $sformatf("%s holds %0d cases", path, cases.size()));
+    $display("%s: %0d cases", path, cases.size());
   endtask
 
-  function automatic void run_case(string name, string fmt_name, bit a_signed, bit b_signed,
-                                   row_data_t a_rows[ROWS], row_data_t b_rows[ROWS],
-                                   row_data_t c_rows[ROWS], row_data_t d_rows[ROWS], fflags_t flags,
-                                   int index);
+  function automatic void run_case(mma_case_t mma, int index);
     uop_t u = blank_uop(id_t'(index), OP_MMA);
     int   c_tile = index % N_C_TILES;
     int   a_tile = index % N_IN_TILES;
     int   b_tile = (index + 3) % N_IN_TILES;
     int   bad = 0;
 
-    case (fmt_name)
-      "INT8":  u.fmt = FMT_INT8;
-      "INT4":  u.fmt = FMT_INT4;
-      "E4M3":  u.fmt = FMT_E4M3;
-      default: u.fmt = FMT_E5M2;
-    endcase
-    u.a_signed = a_signed;
-    u.b_signed = b_signed;
+    u.fmt      = mma.fmt;
+    u.a_signed = mma.a_signed;
+    u.b_signed = mma.b_signed;
     u.c_tile   = c_tile_t'(c_tile);
     u.a_tile   = in_tile_t'(a_tile);
     u.b_tile   = in_tile_t'(b_tile);
 
     model.reset();
     for (int r = 0; r < ROWS; r++) begin
-      model.set_row(a_tile, r, a_rows[r]);
-      model.set_row(b_tile, r, b_rows[r]);
-      model.set_row(FIRST_C_TILE + c_tile, r, c_rows[r]);
+      model.set_row(a_tile, r, mma.a_rows[r]);
+      model.set_row(b_tile, r, mma.b_rows[r]);
+      model.set_row(FIRST_C_TILE + c_tile, r, mma.c_rows[r]);
     end
     model.issued(u);
 
@@ -185,20 +136,20 @@ module tb_model;
       bit known;
       row_data_t seen = model.get_row(FIRST_C_TILE + c_tile, r, known);
       for (int j = 0; j < WORDS; j++) begin
-        if (seen[WORD_W*j+:WORD_W] != d_rows[r][WORD_W*j+:WORD_W]) begin
+        if (seen[WORD_W*j+:WORD_W] != mma.d_rows[r][WORD_W*j+:WORD_W]) begin
           if (bad < 4) begin
-            $display("  %s C[%0d][%0d] model 0x%08h expected 0x%08h", name, r, j,
-                     seen[WORD_W*j+:WORD_W], d_rows[r][WORD_W*j+:WORD_W]);
+            $display("  %s C[%0d][%0d] model 0x%08h expected 0x%08h", mma.name, r, j,
+                     seen[WORD_W*j+:WORD_W], mma.d_rows[r][WORD_W*j+:WORD_W]);
           end
           bad++;
         end
       end
-      check(known, $sformatf("%s: row %0d known", name, r));
+      check(known, $sformatf("%s: row %0d known", mma.name, r));
     end
-    check(bad == 0, $sformatf("%s: %0d words differ", name, bad));
-    check(model.get_fflags() == flags, $sformatf(
-          "%s: flags %03b expected %03b", name, model.get_fflags(), flags));
-    check(model.get_fflags_known() == '1, $sformatf("%s: flags known", name));
+    check(bad == 0, $sformatf("%s: %0d words differ", mma.name, bad));
+    check(model.get_fflags() == mma.flags, $sformatf(
+          "%s: flags %03b expected %03b", mma.name, model.get_fflags(), mma.flags));
+    check(model.get_fflags_known() == '1, $sformatf("%s: flags known", mma.name));
   endfunction
 
   // DIRECTED API CHECKS
@@ -481,10 +432,10 @@ module tb_model;
     check_unknown_propagation();
     @(posedge clk);
 
-    run_case_file({dir, "/", CASE_FILES[0]}, "INT8");
-    run_case_file({dir, "/", CASE_FILES[1]}, "INT4");
-    run_case_file({dir, "/", CASE_FILES[2]}, "E4M3");
-    run_case_file({dir, "/", CASE_FILES[3]}, "E5M2");
+    run_case_file({dir, "/", CASE_FILE_NAMES[0]}, "INT8");
+    run_case_file({dir, "/", CASE_FILE_NAMES[1]}, "INT4");
+    run_case_file({dir, "/", CASE_FILE_NAMES[2]}, "E4M3");
+    run_case_file({dir, "/", CASE_FILE_NAMES[3]}, "E5M2");
 
     $display("%0d checks, %0d failed", checks, failures);
     if (failures != 0 || checks == 0) begin
