@@ -120,6 +120,14 @@ package mxu_tb_tests_pkg;
           env.sb.compared_rows >= rows, $sformatf(
           "only %0d memory rows were compared, at least %0d expected", env.sb.compared_rows, rows));
     endfunction
+
+    // At least one trap and one flush of the core's own, not only the flushes after traps
+    function void require_traps_and_flushes();
+      $display("traps %0d, flushes %0d, re-sent ops %0d", env.trap_cycles.size(), env.core.flushes,
+               env.core.resent);
+      require(env.trap_cycles.size() > 0, "no trap happened");
+      require(env.core.flushes > env.core.trap_flushes, "no random flush happened");
+    endfunction
   endclass
 
   // SMOKE
@@ -853,10 +861,7 @@ package mxu_tb_tests_pkg;
       env.cfg.req_ready_pct = 75;
       for (int n = 0; n < 400; n++) void'(env.push(rand_op(1'b0, 1'b1)));
       settle();
-      $display("traps %0d, flushes %0d, re-sent ops %0d", env.trap_cycles.size(), env.core.flushes,
-               env.core.resent);
-      require(env.trap_cycles.size() > 0, "no trap happened");
-      require(env.core.flushes > env.core.trap_flushes, "no random flush happened");
+      require_traps_and_flushes();
     endtask
   endclass
 

@@ -238,10 +238,7 @@ package mxu_tb_crand_tests_pkg;
 
     task body();
       super.body();
-      $display("traps %0d, flushes %0d, re-sent ops %0d", env.trap_cycles.size(), env.core.flushes,
-               env.core.resent);
-      require(env.trap_cycles.size() > 0, "no trap happened");
-      require(env.core.flushes > env.core.trap_flushes, "no random flush happened");
+      require_traps_and_flushes();
     endtask
   endclass
 
