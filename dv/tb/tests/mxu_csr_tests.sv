@@ -66,6 +66,19 @@ package mxu_tb_csr_tests_pkg;
       end
     endfunction
 
+    // CFG and FFLAGS set behind the trap of a LOAD that faults on restart_row, read back
+    task set_before_reset(int restart_row, ref int numbers[$]);
+      void'(env.push(mk_csrw(CSR_CFG, 32'h1)));
+      void'(env.push(mk_csrw(CSR_FFLAGS, 32'h7)));
+      settle();
+      require(env.trap_cycles.size() == 1, "the planted fault did not trap");
+      read_all_csrs(numbers);
+      settle();
+      expect_csr(numbers[1], 32'h1, '1, "CFG before reset");
+      expect_csr(numbers[2], 32'h7, '1, "FFLAGS before reset");
+      expect_csr(numbers[3], csr_data_t'(restart_row), '1, "RESTART before reset");
+    endtask
+
     function void fill_c(int c, logic [31:0] word);
       row_data_t rows[ROWS];
       foreach (rows[r]) rows[r] = {WORDS{word}};
@@ -101,15 +114,7 @@ package mxu_tb_csr_tests_pkg;
       fill_lane0(1, 8'h01);
       env.lsu.add_fault(CSR_TILE_AREA + 64'h2000 + 64'd6 * ROW_BYTES, 4'd3);
       fill_lane0(2, 8'h01);
-      void'(env.push(mk_csrw(CSR_CFG, 32'h1)));
-      void'(env.push(mk_csrw(CSR_FFLAGS, 32'h7)));
-      settle();
-      require(env.trap_cycles.size() == 1, "the planted fault did not trap");
-      read_all_csrs(numbers);
-      settle();
-      expect_csr(numbers[1], 32'h1, '1, "CFG before reset");
-      expect_csr(numbers[2], 32'h7, '1, "FFLAGS before reset");
-      expect_csr(numbers[3], 32'h6, '1, "RESTART before reset");
+      set_before_reset(6, numbers);
 
       // reset under traffic, with register reads offered during reset
       for (int n = 0; n < 6; n++) void'(env.push(mk_mma(n % 4, 0, 1, FMT_E4M3)));

@@ -290,15 +290,7 @@ package mxu_tb_drain_tests_pkg;
       settle();
       env.lsu.add_fault(DRAIN_AREA + 6 * ROW_BYTES, 4'd9);
       load_image(4, DRAIN_AREA);
-      void'(env.push(mk_csrw(CSR_CFG, 32'h1)));
-      void'(env.push(mk_csrw(CSR_FFLAGS, 32'h7)));
-      settle();
-      require(env.trap_cycles.size() == 1, "the planted fault did not trap");
-      read_all_csrs(pre_reset);
-      settle();
-      expect_csr(pre_reset[1], 32'h1, '1, "CFG before reset");
-      expect_csr(pre_reset[2], 32'h7, '1, "FFLAGS before reset");
-      expect_csr(pre_reset[3], 32'h6, '1, "RESTART before reset");
+      set_before_reset(6, pre_reset);
       expect_csr(pre_reset[4], 32'h0009_2400, 32'hFFFF_FF00, "FAULT_INFO before reset");
       traps = env.trap_cycles.size();
 
