@@ -45,11 +45,15 @@ package mxu_tb_replay_tests_pkg;
       end
     endtask
 
-    function void start_monitor();
+    // Monitor on, every tile loaded and every C zeroed
+    task prepare();
       fork
         monitor();
       join_none
-    endfunction
+      preload_all();
+      zero_all_c();
+      settle();
+    endtask
 
     function void fast_rows(addr_t base, int latency = LSU_LATENCY_MIN);
       for (int r = 0; r < ROWS; r++) env.lsu.latency_once[base+addr_t'(r*ROW_BYTES)] = latency;
@@ -69,10 +73,7 @@ package mxu_tb_replay_tests_pkg;
     endfunction
 
     task body();
-      start_monitor();
-      preload_all();
-      zero_all_c();
-      settle();
+      prepare();
       foreach (OFFSETS[round]) begin
         int first_load;
         int second_load;
@@ -149,10 +150,7 @@ package mxu_tb_replay_tests_pkg;
     endfunction
 
     task body();
-      start_monitor();
-      preload_all();
-      zero_all_c();
-      settle();
+      prepare();
       for (int round = 0; round < 6; round++) begin
         int mma;
         int load;
@@ -194,10 +192,7 @@ package mxu_tb_replay_tests_pkg;
     endfunction
 
     task body();
-      start_monitor();
-      preload_all();
-      zero_all_c();
-      settle();
+      prepare();
       for (int round = 0; round < 4; round++) begin
         int store;
         int load;
@@ -249,10 +244,7 @@ package mxu_tb_replay_tests_pkg;
     endfunction
 
     task body();
-      start_monitor();
-      preload_all();
-      zero_all_c();
-      settle();
+      prepare();
       for (int round = 0; round < 3; round++) begin
         int older;
         int younger;
