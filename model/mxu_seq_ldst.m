@@ -132,6 +132,17 @@ end;
 
 -- HELPERS
 
+-- Ends the freeze and forgets the trap record, at reset and at the flush after a trap
+procedure lift_freeze();
+begin
+  freeze := false;
+  trapped := false;
+  rec_valid := false;
+  undefine rec_op;
+  undefine rec_rank;
+  issue_rank := 0;
+end;
+
 procedure init_run();
 begin
   for o: OpId do
@@ -156,12 +167,7 @@ begin
       tile_ver[t][r] := NOPS;
     endfor;
   endfor;
-  freeze := false;
-  trapped := false;
-  rec_valid := false;
-  undefine rec_op;
-  undefine rec_rank;
-  issue_rank := 0;
+  lift_freeze();
 
   for c: CtxId do
     undefine ctx[c];
@@ -567,12 +573,7 @@ ruleset send: boolean; flush: boolean; rsp: TagSel; flt: boolean do
       undefine queue;
       fill := 0;
       if trapped & !trap | (ALT_EARLY_FLUSH_LIFTS = 1 & freeze) then
-        freeze := false;
-        trapped := false;
-        rec_valid := false;
-        undefine rec_op;
-        undefine rec_rank;
-        issue_rank := 0;
+        lift_freeze();
       endif;
     endif;
   end;
