@@ -198,7 +198,8 @@ Tests
 
 Every test runs with a fixed seed from the test list, a cycle watchdog, and registers started
 at random values (``+verilator+rand+reset+2``). Each prints one closing line,
-``RESULT: PASS <test>`` or ``RESULT: FAIL <test> <reason>``.
+``RESULT: PASS <test>`` or ``RESULT: FAIL <test> <reason>``. ``tb_top`` selects the test from one
+table, and a name that is not in it, or that builds a test of another name, fails the run.
 
 .. list-table::
    :header-rows: 1
