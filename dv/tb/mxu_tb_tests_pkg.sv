@@ -120,6 +120,14 @@ package mxu_tb_tests_pkg;
           env.sb.compared_rows >= rows, $sformatf(
           "only %0d memory rows were compared, at least %0d expected", env.sb.compared_rows, rows));
     endfunction
+
+    // At least one trap and one flush of the core's own, not only the flushes after traps
+    function void require_traps_and_flushes();
+      $display("traps %0d, flushes %0d, re-sent ops %0d", env.trap_cycles.size(), env.core.flushes,
+               env.core.resent);
+      require(env.trap_cycles.size() > 0, "no trap happened");
+      require(env.core.flushes > env.core.trap_flushes, "no random flush happened");
+    endfunction
   endclass
 
   // SMOKE
@@ -853,10 +861,7 @@ package mxu_tb_tests_pkg;
       env.cfg.req_ready_pct = 75;
       for (int n = 0; n < 400; n++) void'(env.push(rand_op(1'b0, 1'b1)));
       settle();
-      $display("traps %0d, flushes %0d, re-sent ops %0d", env.trap_cycles.size(), env.core.flushes,
-               env.core.resent);
-      require(env.trap_cycles.size() > 0, "no trap happened");
-      require(env.core.flushes > env.core.trap_flushes, "no random flush happened");
+      require_traps_and_flushes();
     endtask
   endclass
 
@@ -887,92 +892,5 @@ package mxu_tb_tests_pkg;
       require_traps(1);
     endtask
   endclass
-
-  // TEST SELECTION
-  function automatic mxu_tb_test make_test(mxu_tb_env env, string name);
-    case (name)
-      "smoke_int8": begin
-        smoke_int8_test t = new(env);
-        return t;
-      end
-      "rand_int8": begin
-        rand_stream_test t = new(env, name, 300, 1'b1, 1'b0);
-        return t;
-      end
-      "rand_int": begin
-        rand_stream_test t = new(env, name, 400, 1'b0, 1'b1);
-        return t;
-      end
-      "reset_mid": begin
-        reset_mid_test t = new(env);
-        return t;
-      end
-      "latency_22": begin
-        latency_22_test t = new(env);
-        return t;
-      end
-      "busy_97": begin
-        busy_97_test t = new(env);
-        return t;
-      end
-      "b2b_same_c": begin
-        b2b_same_c_test t = new(env);
-        return t;
-      end
-      "dbuf_stream": begin
-        dbuf_stream_test t = new(env);
-        return t;
-      end
-      "load_bw": begin
-        load_bw_test t = new(env);
-        return t;
-      end
-      "int_corners": begin
-        int_corners_test t = new(env);
-        return t;
-      end
-      "fault_row15": begin
-        fault_row_test t = new(env, name, 15);
-        return t;
-      end
-      "fault_row0": begin
-        fault_row_test t = new(env, name, 0);
-        return t;
-      end
-      "fault_two": begin
-        fault_two_test t = new(env);
-        return t;
-      end
-      "fault_pass_readc": begin
-        fault_pass_readc_test t = new(env);
-        return t;
-      end
-      "fault_restart_row": begin
-        fault_restart_row_test t = new(env);
-        return t;
-      end
-      "flush_offer": begin
-        flush_offer_test t = new(env);
-        return t;
-      end
-      "flush_fault": begin
-        flush_fault_test t = new(env);
-        return t;
-      end
-      "flush_issue": begin
-        flush_issue_test t = new(env);
-        return t;
-      end
-      "fault_soak": begin
-        fault_soak_test t = new(env);
-        return t;
-      end
-      "store_overlap": begin
-        store_overlap_test t = new(env);
-        return t;
-      end
-      default: return null;
-    endcase
-  endfunction
 
 endpackage

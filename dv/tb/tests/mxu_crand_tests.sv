@@ -238,10 +238,7 @@ package mxu_tb_crand_tests_pkg;
 
     task body();
       super.body();
-      $display("traps %0d, flushes %0d, re-sent ops %0d", env.trap_cycles.size(), env.core.flushes,
-               env.core.resent);
-      require(env.trap_cycles.size() > 0, "no trap happened");
-      require(env.core.flushes > env.core.trap_flushes, "no random flush happened");
+      require_traps_and_flushes();
     endtask
   endclass
 
@@ -304,36 +301,5 @@ package mxu_tb_crand_tests_pkg;
       require(busy_resets > 0, "no reset met traffic in flight");
     endtask
   endclass
-
-  // TEST SELECTION
-  function automatic mxu_tb_test make_test(mxu_tb_env env, string name);
-    case (name)
-      "crand_mix": begin
-        crand_mix_test t = new(env, name);
-        return t;
-      end
-      "crand_fp": begin
-        crand_fp_test t = new(env, name);
-        return t;
-      end
-      "crand_mem": begin
-        crand_mem_test t = new(env, name);
-        return t;
-      end
-      "crand_dense": begin
-        crand_dense_test t = new(env, name);
-        return t;
-      end
-      "crand_fault_flush": begin
-        crand_fault_flush_test t = new(env, name);
-        return t;
-      end
-      "crand_reset": begin
-        crand_reset_test t = new(env, name);
-        return t;
-      end
-      default: return null;
-    endcase
-  endfunction
 
 endpackage

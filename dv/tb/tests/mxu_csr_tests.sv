@@ -66,6 +66,19 @@ package mxu_tb_csr_tests_pkg;
       end
     endfunction
 
+    // CFG and FFLAGS set behind the trap of a LOAD that faults on restart_row, read back
+    task set_before_reset(int restart_row, ref int numbers[$]);
+      void'(env.push(mk_csrw(CSR_CFG, 32'h1)));
+      void'(env.push(mk_csrw(CSR_FFLAGS, 32'h7)));
+      settle();
+      require(env.trap_cycles.size() == 1, "the planted fault did not trap");
+      read_all_csrs(numbers);
+      settle();
+      expect_csr(numbers[1], 32'h1, '1, "CFG before reset");
+      expect_csr(numbers[2], 32'h7, '1, "FFLAGS before reset");
+      expect_csr(numbers[3], csr_data_t'(restart_row), '1, "RESTART before reset");
+    endtask
+
     function void fill_c(int c, logic [31:0] word);
       row_data_t rows[ROWS];
       foreach (rows[r]) rows[r] = {WORDS{word}};
@@ -101,15 +114,7 @@ package mxu_tb_csr_tests_pkg;
       fill_lane0(1, 8'h01);
       env.lsu.add_fault(CSR_TILE_AREA + 64'h2000 + 64'd6 * ROW_BYTES, 4'd3);
       fill_lane0(2, 8'h01);
-      void'(env.push(mk_csrw(CSR_CFG, 32'h1)));
-      void'(env.push(mk_csrw(CSR_FFLAGS, 32'h7)));
-      settle();
-      require(env.trap_cycles.size() == 1, "the planted fault did not trap");
-      read_all_csrs(numbers);
-      settle();
-      expect_csr(numbers[1], 32'h1, '1, "CFG before reset");
-      expect_csr(numbers[2], 32'h7, '1, "FFLAGS before reset");
-      expect_csr(numbers[3], 32'h6, '1, "RESTART before reset");
+      set_before_reset(6, numbers);
 
       // reset under traffic, with register reads offered during reset
       for (int n = 0; n < 6; n++) void'(env.push(mk_mma(n % 4, 0, 1, FMT_E4M3)));
@@ -169,13 +174,20 @@ package mxu_tb_csr_tests_pkg;
 
   // STICKY FLAGS
   class csr_fflags_test extends mxu_csr_base_test;
+    int reads[$];
+    csr_data_t expected[$];
+
     function new(mxu_tb_env env);
       super.new(env, "csr_fflags");
     endfunction
 
+    // FFLAGS behind the ops pushed so far, and the value it must read
+    function void read_fflags(csr_data_t value);
+      reads.push_back(read_csr(CSR_FFLAGS));
+      expected.push_back(value);
+    endfunction
+
     task body();
-      int reads[$];
-      csr_data_t expected[$];
       watch_results();
 
       fill_lane0(0, E4M3_ONE);
@@ -188,39 +200,28 @@ package mxu_tb_csr_tests_pkg;
       void'(env.push(mk_zero(3)));
 
       // each step: an op, then FFLAGS as it must read afterwards
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h0);
+      read_fflags(32'h0);
       void'(env.push(mk_mma(1, 0, 1, FMT_E4M3)));
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h0);
+      read_fflags(32'h0);
       void'(env.push(mk_mma(0, 0, 1, FMT_E4M3)));
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h1);
+      read_fflags(32'h1);
       void'(env.push(mk_mma(1, 0, 1, FMT_E4M3)));
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h1);
+      read_fflags(32'h1);
       void'(env.push(mk_mma(1, 0, 1, FMT_INT8)));
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h1);
+      read_fflags(32'h1);
       void'(env.push(mk_csrw(CSR_FFLAGS, '0)));
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h0);
+      read_fflags(32'h0);
       void'(env.push(mk_mma(2, 0, 1, FMT_E4M3)));
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h4);
+      read_fflags(32'h4);
       void'(env.push(mk_csrw(CSR_FFLAGS, 32'h2)));
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h2);
+      read_fflags(32'h2);
       fill_c(0, FP32_2P24);
       void'(env.push(mk_mma(0, 0, 1, FMT_E4M3)));
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h3);
+      read_fflags(32'h3);
       void'(env.push(mk_mma(3, 2, 3, FMT_E5M2)));
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h7);
+      read_fflags(32'h7);
       void'(env.push(mk_csrw(CSR_FFLAGS, 32'hFFFF_FFF8)));
-      reads.push_back(read_csr(CSR_FFLAGS));
-      expected.push_back(32'h0);
+      read_fflags(32'h0);
       settle();
 
       foreach (reads[n]) expect_csr(reads[n], expected[n], '1, $sformatf("FFLAGS step %0d", n));
@@ -326,28 +327,5 @@ package mxu_tb_csr_tests_pkg;
       end
     endtask
   endclass
-
-  // TEST SELECTION
-  function automatic mxu_tb_test make_test(mxu_tb_env env, string name);
-    case (name)
-      "csr_reset": begin
-        csr_reset_test t = new(env);
-        return t;
-      end
-      "csr_access": begin
-        csr_access_test t = new(env);
-        return t;
-      end
-      "csr_fflags": begin
-        csr_fflags_test t = new(env);
-        return t;
-      end
-      "csr_order": begin
-        csr_order_test t = new(env);
-        return t;
-      end
-      default: return null;
-    endcase
-  endfunction
 
 endpackage
