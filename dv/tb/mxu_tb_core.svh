@@ -1,6 +1,7 @@
 class mxu_tb_core;
   mxu_tb_cfg cfg;
   prog_t prog_q[$];
+  prog_t reset_q[$];  // offered from the next reset on
   mxu_tb_op offer;  // offered in the driven cycle
   mxu_tb_op pending_q[$];  // accepted and not reported issued
   mxu_tb_op live[id_t];  // every id in use
@@ -32,6 +33,15 @@ class mxu_tb_core;
     p.u      = u;
     p.number = numbers++;
     prog_q.push_back(p);
+  endfunction
+
+  // The program that follows the next reset, so that its first op can be offered in the
+  // reset's last cycle even when the reset lasts one cycle.
+  function void push_after_reset(uop_t u);
+    prog_t p;
+    p.u      = u;
+    p.number = numbers++;
+    reset_q.push_back(p);
   endfunction
 
   function id_t alloc_id();
@@ -138,7 +148,8 @@ class mxu_tb_core;
   endfunction
 
   function void reset();
-    prog_q.delete();
+    prog_q = reset_q;
+    reset_q.delete();
     pending_q.delete();
     live.delete();
     discarded.delete();

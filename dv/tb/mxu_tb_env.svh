@@ -15,6 +15,7 @@ class mxu_tb_env;
   bit mem_idle_seen;  // i_mem_idle high since reset ended
   int reset_end_cycle = -1;  // first cycle out of reset
   bit trace;  // print every port event
+  bit ready_in_reset;  // the LSU model may raise i_mem_req_ready in reset
 
   // samples of the cycle that just ended
   bit s_ready;
@@ -235,7 +236,7 @@ class mxu_tb_env;
     vif.cb.flush         <= core.flush;
     // The simulator drives a clocking output only when the value changes from the last one
     // it drove, which starts random, so the reset value is driven through the block too.
-    vif.cb.mem_req_ready <= rst_n && lsu.ready;
+    vif.cb.mem_req_ready <= (rst_n || ready_in_reset) && lsu.ready;
     vif.cb.mem_rsp_valid <= lsu.rsp_valid;
     vif.cb.mem_rsp       <= lsu.rsp;
     vif.cb.mem_idle      <= lsu.idle;
@@ -264,6 +265,11 @@ class mxu_tb_env;
     lsu.write_row(a, d);
     model.mem_write(a, d);
     sb.check_addr[a] = 1'b1;
+  endfunction
+
+  function int push_after_reset(uop_t u);
+    core.push_after_reset(u);
+    return core.numbers - 1;
   endfunction
 
   // Writes a tile image to memory and loads it
