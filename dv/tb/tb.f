@@ -14,4 +14,5 @@ dv/tb/tests/mxu_order_tests.sv
 dv/tb/tests/mxu_cover_tests.sv
 dv/tb/tests/mxu_crand_tests.sv
 dv/tb/tests/mxu_drain_tests.sv
+dv/tb/tests/mxu_reset_tests.sv
 dv/tb/tb_top.sv

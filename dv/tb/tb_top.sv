@@ -62,6 +62,7 @@ module tb_top;
     if (test == null) test = mxu_tb_cover_tests_pkg::make_test(env, test_name);
     if (test == null) test = mxu_tb_crand_tests_pkg::make_test(env, test_name);
     if (test == null) test = mxu_tb_drain_tests_pkg::make_test(env, test_name);
+    if (test == null) test = mxu_tb_reset_tests_pkg::make_test(env, test_name);
     if (test == null) begin
       $display("RESULT: FAIL %s unknown test", test_name);
       $fatal(1, "unknown test");

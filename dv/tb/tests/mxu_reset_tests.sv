@@ -1,0 +1,352 @@
+// Top-level tests of reset at every point of a mixed program and of the first cycle after it.
+package mxu_tb_reset_tests_pkg;
+  import mxu_pkg::*;
+  import mxu_ref_pkg::*;
+  import mxu_tb_pkg::*;
+  import mxu_tb_tests_pkg::*;
+  import mxu_tb_fp_tests_pkg::*;
+  import mxu_tb_csr_tests_pkg::*;
+
+  localparam addr_t RESET_AREA = 64'h7A00_0000;  // tile images, 4 KiB apart
+  localparam addr_t RESET_FAULT_AREA = 64'h7A10_0000;  // source of the faulting LOAD
+  localparam addr_t RESET_RESULT_AREA = 64'h7B00_0000;
+  localparam int FAULT_ROW = 5;
+  localparam int SLOW_ROW = 9;
+  localparam int SLOW_LATENCY = 30;
+  localparam int FIRST_KINDS = 4;
+
+  // Op offered in the first cycle after reset
+  typedef enum int {
+    FIRST_CSRR,
+    FIRST_CSRW,
+    FIRST_LOAD,
+    FIRST_ZERO
+  } first_e;
+
+  // RESET AT EVERY CYCLE OF ONE PROGRAM
+  // A fixed program runs from an idle unit and is cut by a reset k cycles after its first
+  // offer, for every k up to its length. The program after each reset starts with one op in
+  // the first cycle out of reset and reloads the tiles of the next round.
+  class reset_sweep_test extends mxu_csr_base_test;
+    int lengths[$];  // reset lengths, used in turn
+    int tally[string];
+    string required[$];  // tallies that must be hit
+    int rounds;
+
+    // set by the monitor
+    int reset_start = -1;  // first cycle of the last reset
+    int mma_issue = -1;  // issue cycle of the program's FP MMA
+    int mma_number = -1;
+    int first_after = -1;  // first cycle after the last reset
+    bit last_rst_n = 1'b1;
+
+    function new(mxu_tb_env env, string name, int reset_lengths[$]);
+      super.new(env, name);
+      lengths = reset_lengths;
+      required = '{
+          "request held across the reset edge",
+          "request taken in the last cycle",
+          "result due in the first reset cycle",
+          "CSRW issued in the last cycle",
+          "fault freeze, trap pending",
+          "trap pulsed, no flush yet",
+          "STORE half sent",
+          "FP MMA in the array",
+          "FP MMA in its drain and rounding",
+          "ready high in a reset cycle",
+          "response in a reset cycle",
+          "flush in a reset cycle",
+          "old response in the first cycle after",
+          "i_mem_idle high in the first cycle after",
+          "i_mem_idle low in the first cycle after",
+          "first op FIRST_CSRR",
+          "first op FIRST_CSRW",
+          "first op FIRST_LOAD",
+          "first op FIRST_ZERO"
+      };
+      foreach (lengths[n]) begin
+        if (lengths[n] >= 2) begin
+          required.push_back("flush in the first cycle after");
+          break;
+        end
+      end
+    endfunction
+
+    function void count(string what);
+      if (!tally.exists(what)) tally[what] = 0;
+      tally[what]++;
+    endfunction
+
+    // At a tick the env holds the inputs it drives in the next cycle.
+    task monitor();
+      forever begin
+        @(env.tick);
+        if (env.s_issued_op != null && env.s_issued_op.number == mma_number) begin
+          mma_issue = env.cycle;
+        end
+
+        // last cycle before a reset
+        if (!env.rst_n && last_rst_n) begin
+          reset_start = env.cycle + 1;
+          if (env.s_req_valid && env.req_waiting) count("request held across the reset edge");
+          if (env.s_req_valid && !env.req_waiting) count("request taken in the last cycle");
+          if (env.s_issued_op != null && env.s_issued_op.has_result()) begin
+            count("result due in the first reset cycle");
+          end
+          if (env.s_issued_op != null && env.s_issued_op.u.op == OP_CSRW) begin
+            count("CSRW issued in the last cycle");
+          end
+          if (env.s_done_valid) count("done report in the last cycle");
+          if (env.sb.freeze_cycle >= 0 && !env.sb.trap_open) count("fault freeze, trap pending");
+          if (env.sb.trap_open) count("trap pulsed, no flush yet");
+          if (env.lsu.open_q.size() > 0) count("responses outstanding");
+          foreach (env.sb.mem_q[n]) begin
+            if (env.sb.mem_q[n].u.op == OP_STORE && env.sb.mem_q[n].next_row > 0 &&
+                env.sb.mem_q[n].next_row < ROWS) begin
+              count("STORE half sent");
+            end
+          end
+          if (mma_issue >= 0) begin
+            int offset = reset_start - mma_issue;
+            if (offset < STEPS) count("FP MMA reading its operands");
+            else if (offset < SLOT_DRAIN) count("FP MMA in the array");
+            else if (offset < SLOT_VISIBLE) count("FP MMA in its drain and rounding");
+          end
+        end
+
+        // reset cycles
+        if (!env.rst_n) begin
+          if (env.lsu.ready) count("ready high in a reset cycle");
+          if (env.lsu.rsp_valid) count("response in a reset cycle");
+          if (env.lsu.rsp_valid && env.lsu.rsp.fault) count("faulted response in a reset cycle");
+          if (env.core.valid) count("op offered in a reset cycle");
+          if (env.core.flush) count("flush in a reset cycle");
+        end
+
+        // first cycle after a reset
+        if (env.rst_n && !last_rst_n) begin
+          first_after = env.cycle + 1;
+          if (env.lsu.rsp_valid) count("old response in the first cycle after");
+          if (env.lsu.idle) count("i_mem_idle high in the first cycle after");
+          else count("i_mem_idle low in the first cycle after");
+          if (env.core.flush) count("flush in the first cycle after");
+        end
+        // o_idle in reset, which the interface leaves open
+        if (!last_rst_n) count(env.s_idle ? "o_idle high in a reset cycle" : "o_idle low in a reset cycle");
+        last_rst_n = env.rst_n;
+      end
+    endtask
+
+    // TILE IMAGES
+    function row_data_t lane0_row(logic [7:0] value);
+      return row_data_t'(value);
+    endfunction
+
+    // C2 holds 2^24 and signalling NaNs, so the FP MMA sets inexact and invalid.
+    function row_data_t flag_row(int r);
+      row_data_t d;
+      for (int j = 0; j < WORDS; j++) d[WORD_W*j+:WORD_W] = ((r + j) % 4 == 0) ? FP32_SNAN : FP32_2P24;
+      return d;
+    endfunction
+
+    function void image(ref row_data_t rows[ROWS], int tile);
+      foreach (rows[r]) begin
+        case (tile)
+          0, 1: rows[r] = lane0_row(E4M3_ONE);
+          10: rows[r] = flag_row(r);
+          default: rows[r] = rand_row();
+        endcase
+      end
+    endfunction
+
+    // Writes the images that a round reads and returns their LOADs
+    function void images(ref uop_t loads[$]);
+      int tiles[4] = '{0, 1, 8, 10};
+      foreach (tiles[n]) begin
+        row_data_t rows[ROWS];
+        addr_t base = RESET_AREA + addr_t'(tiles[n]) * 64'h1000;
+        image(rows, tiles[n]);
+        for (int r = 0; r < ROWS; r++) env.mem_write(base + addr_t'(r * ROW_BYTES), rows[r]);
+        loads.push_back(mk_load(tiles[n], base));
+      end
+    endfunction
+
+    // THE PROGRAM
+    function void push_program();
+      env.lsu.add_fault(RESET_FAULT_AREA + FAULT_ROW * ROW_BYTES, 4'd7);
+      env.lsu.latency_once[RESET_FAULT_AREA+SLOW_ROW*ROW_BYTES] = SLOW_LATENCY;
+      void'(env.push(mk_csrw(CSR_CFG, 32'h1)));
+      void'(env.push(mk_csrr(CSR_CFG)));
+      mma_number = env.push(mk_mma(2, 0, 1, FMT_E4M3));
+      void'(env.push(mk_readc(0, 3)));
+      void'(env.push(mk_store(0, RESET_RESULT_AREA)));
+      void'(env.push(mk_load(2, RESET_FAULT_AREA)));
+      void'(env.push(mk_store(8, RESET_RESULT_AREA + 64'h1000)));
+      void'(env.push(mk_csrr(CSR_FFLAGS)));
+      void'(env.push(mk_readc(2, 7)));
+    endfunction
+
+    // Program after a reset, queued to follow it. Returns the number of its first op.
+    function int push_after(first_e kind, ref int csrs[$]);
+      int first;
+      uop_t loads[$];
+      images(loads);
+      case (kind)
+        FIRST_CSRR: first = env.push_after_reset(mk_csrr(CSR_FFLAGS));
+        FIRST_CSRW: begin
+          first = env.push_after_reset(mk_csrw(CSR_CFG, 32'h1));
+          csrs.push_back(env.push_after_reset(mk_csrr(CSR_CFG)));
+        end
+        FIRST_LOAD: first = env.push_after_reset(loads.pop_front());
+        FIRST_ZERO: begin
+          first = env.push_after_reset(mk_zero(1));
+          void'(env.push_after_reset(mk_store(9, RESET_RESULT_AREA + 64'h2000)));
+          void'(env.push_after_reset(mk_readc(1, 15)));
+        end
+      endcase
+      foreach (CSR_ADDRS[n]) csrs.push_back(env.push_after_reset(mk_csrr(CSR_ADDRS[n])));
+      foreach (loads[n]) void'(env.push_after_reset(loads[n]));
+      return first;
+    endfunction
+
+    // Checks the registers read after the reset
+    function void expect_after(first_e kind, int first, int csrs[$], string what);
+      if (kind == FIRST_CSRR) expect_csr(first, '0, '1, {what, ", FFLAGS read first"});
+      if (kind == FIRST_CSRW) begin
+        expect_csr(csrs[0], 32'h1, '1, {what, ", CFG written first"});
+        csrs.pop_front();
+      end
+      foreach (CSR_ADDRS[n]) begin
+        string label = $sformatf("%s, CSR 0x%03h", what, CSR_ADDRS[n]);
+        case (CSR_ADDRS[n])
+          CSR_ID: expect_csr(csrs[n], ID_FULL_SIZE, '1, label);
+          CSR_CFG: expect_csr(csrs[n], (kind == FIRST_CSRW) ? 32'h1 : 32'h0, '1, label);
+          CSR_STATUS: expect_csr(csrs[n], '0, ~STATUS_TIMING_BITS, label);
+          default: expect_csr(csrs[n], '0, '1, label);
+        endcase
+      end
+    endfunction
+
+    // ONE ROUND
+    task round(int k, int length, output int span);
+      int after;
+      int csrs[$];
+      int start;
+      int stop;
+      int traps;
+      int accept_at;
+      bit hold_responses = (k % 2 == 0);
+      bit flush_in_reset = (k % 5 == 0);
+      bit flush_first = (k % 7 == 3) && length >= 2;
+      first_e kind = (k < 0) ? FIRST_CSRR : first_e'(k % FIRST_KINDS);
+      string what = $sformatf("reset at offset %0d for %0d cycles", k, length);
+
+      // The unit is idle and holds the images of this round.
+      env.core.hold = 1'b1;
+      mma_issue = -1;
+      push_program();
+      env.wait_cycles(1);
+      env.core.hold = 1'b0;
+      start = env.cycle + 2;
+
+      // without a reset, measures the program
+      if (k < 0) begin
+        env.wait_quiet();
+        span = env.cycle - start;
+        return;
+      end
+
+      for (int c = start + k - 2; c <= start + k + length; c++) begin
+        while (env.cycle < c) env.wait_cycles(1);
+        if (c == start + k - 2) begin
+          after = push_after(kind, csrs);
+          env.reset_left = length;
+          if (hold_responses) env.lsu.hold_until = start + k + length - 1;
+          if (flush_in_reset) env.cfg.flush_per_mille = 1000;
+        end
+        if (c == start + k + length - 2) env.cfg.flush_per_mille = 0;
+        if (c == start + k && flush_first) env.core.flush_at = start + k + length;
+      end
+      require(reset_start == start + k, $sformatf(
+              "%s: reset began %0d cycles after the first offer", what, reset_start - start));
+      require(env.reset_end_cycle == start + k + length, $sformatf("%s: reset did not end as planned", what));
+      require(first_after == env.reset_end_cycle, $sformatf("%s: first cycle after reset not seen", what));
+      traps = env.trap_cycles.size();
+      env.wait_quiet();
+      stop = env.cycle;
+
+      // The first op is taken in the first cycle after reset, unless a flush met it there.
+      accept_at = env.accept_of.exists(after) ? env.accept_of[after] : -1;
+      require(accept_at == env.reset_end_cycle + int'(flush_first), $sformatf(
+              "%s: first op after reset taken %0d cycles after reset ended, expected %0d",
+              what,
+              accept_at - env.reset_end_cycle,
+              int'(flush_first)
+              ));
+      require(env.trap_cycles.size() == traps, $sformatf("%s: trap after reset", what));
+      expect_after(kind, after, csrs, what);
+      count($sformatf("first op %s", kind.name()));
+      if (env.trace) $display("%0d %s done, %0d cycles", env.cycle, what, stop - start);
+      rounds++;
+    endtask
+
+    task body();
+      int span;
+      uop_t loads[$];
+      watch_results();
+      fork
+        monitor();
+      join_none
+      env.ready_in_reset        = 1'b1;
+      env.cfg.lat_min           = 4;
+      env.cfg.lat_max           = 12;
+      env.cfg.req_ready_pct     = 60;
+      env.cfg.ready_burst_max   = 4;
+      env.cfg.gap_pct           = 0;
+
+      for (int r = 0; r < ROWS; r++) begin
+        env.mem_write(RESET_FAULT_AREA + addr_t'(r * ROW_BYTES), rand_row());
+      end
+      images(loads);
+      foreach (loads[n]) void'(env.push(loads[n]));
+      settle();
+      round(-1, 0, span);
+      $display("program runs %0d cycles without a reset", span);
+      require(env.trap_cycles.size() == 1, "the program did not trap once without a reset");
+
+      // C2 and the flags changed, so the images are loaded again
+      loads.delete();
+      images(loads);
+      foreach (loads[n]) void'(env.push(loads[n]));
+      settle();
+
+      for (int k = 1; k <= span + 4; k++) begin
+        int unused;
+        round(k, lengths[k%lengths.size()], unused);
+      end
+      settle();
+
+      foreach (tally[what]) $display("tally %-40s %0d", what, tally[what]);
+      foreach (required[n]) begin
+        require(tally.exists(required[n]), $sformatf("no round with %s", required[n]));
+      end
+      $display("%0d rounds, program of %0d cycles", rounds, span);
+    endtask
+  endclass
+
+  // TEST SELECTION
+  function automatic mxu_tb_test make_test(mxu_tb_env env, string name);
+    case (name)
+      "reset_sweep": begin
+        reset_sweep_test t = new(env, name, '{2, 3, 4});
+        return t;
+      end
+      "reset_sweep_1": begin
+        reset_sweep_test t = new(env, name, '{1});
+        return t;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage
