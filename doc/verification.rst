@@ -22,14 +22,17 @@ as a second thread that pushes micro-ops and waits on the loop.
   issued, and each LOAD and STORE until its done report. After a trap it flushes one to four
   cycles later, re-sends the faulted LOADs and STOREs oldest first with ``row`` set to their
   restart row, and then every op that was sent and not issued. A flush at any other time re-sends
-  the discarded ops in the same way. Random flushes can be enabled per test.
+  the discarded ops in the same way. Random flushes can be enabled per test. A test can also
+  queue a program that the core offers from the next reset on, so that its first op is offered in
+  the first cycle after a reset of any length.
 - The LSU model keeps a byte memory, takes requests under a random ready, and answers each after a
   random latency (uniform 4 to 30 cycles by default), picking a random response among those that
   are due and inside the reorder window, so responses are reordered. Writes land in request order
   when they are taken, and a faulted write lands nowhere. Faults come from a per-address list (one
   access each, with an optional latency) or at a random rate on chosen rows. ``i_mem_idle`` is
   high when no request is held. Responses to requests taken before a reset are still sent, as a
-  real LSU would, and the unit must drop them.
+  real LSU would, and the unit must drop them. Ready is held low in reset unless a test lets the
+  model draw it there too.
 - The scoreboard feeds the reference model every issue and done report in the order the unit
   shows them. It keeps the issued LOADs and STOREs in issue order, and every LSU request must be
   the next row of the oldest of them that has rows left (the read or write at base + row x stride,
@@ -340,6 +343,20 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
        INT8 chain on C1 and an INT4 op on C2, C1 read, C2 stored and FFLAGS read
      - CSRs at their reset values, no trap or flag from the cut drain or from dropped responses,
        ``i_mem_idle`` honoured, a correct next drain (DR-13)
+   * - reset_sweep, reset_sweep_1
+     - a fixed program cut by a reset at every cycle from its first offer to four cycles past its
+       end, with resets of 2 to 4 cycles (reset_sweep) or of one cycle (reset_sweep_1). The
+       program writes and reads CFG, runs an E4M3 MMA on a C of 2^24 and signalling NaNs, reads
+       C0, stores an input tile, loads a tile with a faulted row and a slow row, stores C0 and
+       reads FFLAGS and the MMA's C. The LSU draws ready in reset, every second round holds the
+       old responses until the last reset cycle, and some rounds flush in every reset cycle or in
+       the first cycle after it. The next program is offered from the reset on and starts with
+       a CSRR of FFLAGS, a CSRW of CFG, a LOAD, or a ZERO and a STORE of that C, in turn.
+     - the first op after reset taken in the first cycle after it, no report of a cut op after
+       reset, every register at its reset value and no trap after reset, whatever was in flight.
+       The test fails unless its rounds hit a request held across the reset edge, a result due in
+       the first reset cycle, a fault freeze and an open trap, a half-sent STORE, the MMA in the
+       array and in its drain, and old responses in reset and in the first cycle after it
    * - flush_chain_int8, flush_chain_e4m3
      - two MMAs on C0 offered back to back, run once without a flush and then once for each
        flush cycle from the first offer to four cycles past the second issue, with C0 read back
