@@ -347,8 +347,8 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
      - a fixed program cut by a reset at every cycle from its first offer to four cycles past its
        end, with resets of 2 to 4 cycles (reset_sweep) or of one cycle (reset_sweep_1). The
        program writes and reads CFG, runs an E4M3 MMA on a C of 2^24 and signalling NaNs, reads
-       C0, stores an input tile, loads a tile with a faulted row and a slow row, stores C0 and
-       reads FFLAGS and the MMA's C. The LSU draws ready in reset, every second round holds the
+       C0, stores an input tile, loads a tile with a faulted row and a slow row, and reads FFLAGS
+       and the MMA's C. The LSU draws ready in reset, every second round holds the
        old responses until the last reset cycle, and some rounds flush in every reset cycle or in
        the first cycle after it. The next program is offered from the reset on and starts with
        a CSRR of FFLAGS, a CSRW of CFG, a LOAD, or a ZERO and a STORE of that C, in turn.

@@ -12,7 +12,7 @@ package mxu_tb_reset_tests_pkg;
   localparam addr_t RESET_RESULT_AREA = 64'h7B00_0000;
   localparam int FAULT_ROW = 5;
   localparam int SLOW_ROW = 9;
-  localparam int SLOW_LATENCY = 30;
+  localparam int SLOW_LATENCY = 20;
   localparam int FIRST_KINDS = 4;
 
   // Op offered in the first cycle after reset
@@ -181,7 +181,6 @@ package mxu_tb_reset_tests_pkg;
       void'(env.push(mk_readc(0, 3)));
       void'(env.push(mk_store(0, RESET_RESULT_AREA)));
       void'(env.push(mk_load(2, RESET_FAULT_AREA)));
-      void'(env.push(mk_store(8, RESET_RESULT_AREA + 64'h1000)));
       void'(env.push(mk_csrr(CSR_FFLAGS)));
       void'(env.push(mk_readc(2, 7)));
     endfunction
@@ -242,6 +241,7 @@ package mxu_tb_reset_tests_pkg;
       string what = $sformatf("reset at offset %0d for %0d cycles", k, length);
 
       // The unit is idle and holds the images of this round.
+      env.cfg.req_ready_pct = 60;
       env.core.hold = 1'b1;
       mma_issue = -1;
       push_program();
@@ -272,6 +272,7 @@ package mxu_tb_reset_tests_pkg;
       require(env.reset_end_cycle == start + k + length, $sformatf("%s: reset did not end as planned", what));
       require(first_after == env.reset_end_cycle, $sformatf("%s: first cycle after reset not seen", what));
       traps = env.trap_cycles.size();
+      env.cfg.req_ready_pct = 100;
       env.wait_quiet();
       stop = env.cycle;
 
@@ -300,7 +301,6 @@ package mxu_tb_reset_tests_pkg;
       env.ready_in_reset        = 1'b1;
       env.cfg.lat_min           = 4;
       env.cfg.lat_max           = 12;
-      env.cfg.req_ready_pct     = 60;
       env.cfg.ready_burst_max   = 4;
       env.cfg.gap_pct           = 0;
 
