@@ -17,4 +17,5 @@ dv/tb/tests/mxu_crand_tests.sv
 dv/tb/tests/mxu_drain_tests.sv
 dv/tb/tests/mxu_meet_tests.sv
 dv/tb/tests/mxu_corner_tests.sv
+dv/tb/tests/mxu_reset_tests.sv
 dv/tb/tb_top.sv

@@ -12,6 +12,7 @@ module tb_top;
   import mxu_tb_drain_tests_pkg::*;
   import mxu_tb_meet_tests_pkg::*;
   import mxu_tb_corner_tests_pkg::*;
+  import mxu_tb_reset_tests_pkg::*;
 
 
   logic clk = 1'b0;
@@ -152,6 +153,14 @@ module tb_top;
       "corner_chain_switch": return mxu_tb_maker#(corner_chain_switch_test)::make(env);
       "corner_fault_row15": return mxu_tb_maker#(corner_fault_row15_test)::make(env);
       "corner_latency_data": return mxu_tb_maker#(corner_latency_data_test)::make(env);
+      "reset_sweep": begin
+        reset_sweep_test t = new(env, name, '{2, 3, 4});
+        return t;
+      end
+      "reset_sweep_1": begin
+        reset_sweep_test t = new(env, name, '{1});
+        return t;
+      end
       default: return null;
     endcase
   endfunction
