@@ -16,8 +16,10 @@ package mxu_ref_pkg;
   typedef logic signed [127:0] window_t;
   typedef row_data_t tile_rows_t[ROWS];
 
-  // STATUS bits that depend on queue timing, never compared
-  localparam csr_data_t STATUS_TIMING_BITS = 32'h0000_001F;
+  // STATUS fields as the register table gives them
+  localparam int STATUS_COUNT_W = 4;  // [3:0]
+  localparam int STATUS_BUSY = 4;
+  localparam int STATUS_FREEZE = 5;
 
   // Per-output FP8 classification, as the interface specification describes it
   typedef struct packed {
@@ -68,6 +70,8 @@ package mxu_ref_pkg;
     result_t               results      [      $];
     row_data_t             results_known[      $];
     longint unsigned       issue_count;
+    int                    queued;  // accepted, not issued and not flushed
+    bit                    status_open;  // the last result is a STATUS read of this cycle
 
     int                    errors;
     string                 last_error;
@@ -103,6 +107,8 @@ package mxu_ref_pkg;
       restart_row  = '0;
       fault_info   = '0;
       issue_count  = 0;
+      queued       = 0;
+      status_open  = 1'b0;
     endfunction
 
     // MEMORY IMAGE
@@ -150,9 +156,31 @@ package mxu_ref_pkg;
       return tile_data[tile][row];
     endfunction
 
+    // QUEUE
+    // The STATUS count is the queue as it stands at the end of the CSRR's issue
+    // cycle, so it is filled in by cycle_end, after the accept and flush of that cycle.
+    function void accepted();
+      queued++;
+    endfunction
+
+    function void flushed();
+      queued = 0;
+    endfunction
+
+    function void cycle_end();
+      if (status_open && results.size() > 0)
+        results[results.size()-1].data[STATUS_COUNT_W-1:0] = STATUS_COUNT_W'(queued);
+      status_open = 1'b0;
+    endfunction
+
+    function int queue_count();
+      return queued;
+    endfunction
+
     // ISSUE
     function void issued(uop_t u);
       issue_count++;
+      if (queued > 0) queued--;
       case (u.op)
         OP_MMA:  mma(u);
         OP_ZERO: begin
@@ -167,6 +195,7 @@ package mxu_ref_pkg;
           csr_data_t known;
           csr_data_t value = read_csr(u.csr_addr, known);
           push_result(u.id, row_data_t'(value), {{(ROW_W - CSR_W) {1'b1}}, known});
+          status_open = (u.csr_addr == CSR_STATUS);
         end
         OP_CSRW: write_csr(u.csr_addr, u.csr_wdata);
         OP_LOAD, OP_STORE: begin
@@ -340,7 +369,9 @@ package mxu_ref_pkg;
         end
         CSR_RESTART: value[ROW_IDX_W-1:0] = restart_row;
         CSR_FAULT_INFO: value = fault_info;
-        CSR_STATUS: known = ~STATUS_TIMING_BITS;  // freeze is 0, nothing issues in a freeze
+        // A CSRR waits for every older op and is in flight itself, so busy is
+        // set and freeze clear. The count comes at the end of the cycle.
+        CSR_STATUS: value[STATUS_BUSY] = 1'b1;
         default: ;
       endcase
       return value;

@@ -159,6 +159,7 @@ class mxu_tb_env;
     if (core.valid && s_ready && !core.flush) begin
       accept_of[core.offer.number] = cycle;
       core.accepted(cycle);
+      sb.accepted();
       s_accepted = 1'b1;
     end
     if (core.flush) begin
@@ -170,6 +171,11 @@ class mxu_tb_env;
       trap_cycles.push_back(cycle);
       sb.trap(s_trap_id);
       core.trap(cycle);
+    end
+    sb.cycle_end();
+    if (model.queue_count() != core.pending_q.size()) begin
+      error($sformatf("model counts %0d queued ops, the core model %0d", model.queue_count(),
+                      core.pending_q.size()));
     end
     sb.check_model();
   endfunction

@@ -25,6 +25,8 @@ class mxu_tb_scoreboard;
   int traps;
   int fault_dones;
   int compared_rows;
+  int status_reads;
+  int status_counts[int];  // STATUS reads by expected count
   int shared_requests;  // requests whose address was also the next row of a younger op
 
   function new(mxu_ref_model model, mxu_tb_lsu lsu);
@@ -265,7 +267,16 @@ class mxu_tb_scoreboard;
     trap_open = 1'b1;
   endfunction
 
+  function void accepted();
+    model.accepted();
+  endfunction
+
+  function void cycle_end();
+    model.cycle_end();
+  endfunction
+
   function void flushed();
+    model.flushed();
     if (trap_open) begin
       trap_open    = 1'b0;
       freeze_cycle = -1;
@@ -298,6 +309,8 @@ class mxu_tb_scoreboard;
       if (!model.pop_result_mask(expected, known)) error("model holds no result");
       if (r.id != op.u.id) begin
         error($sformatf("result id %0d, expected %0d for %s", r.id, op.u.id, op.show()));
+      end else if (op.u.op == OP_CSRR && op.u.csr_addr == CSR_STATUS) begin
+        compare_status(op, expected.data, r.data);
       end else if (!mxu_ref_model::row_matches(expected.data, known, r.data)) begin
         error($sformatf(
               "%s result differs from the model: got %0h expected %0h known %0h",
@@ -309,6 +322,29 @@ class mxu_tb_scoreboard;
       end
     end
     return op;
+  endfunction
+
+  // Every bit of a STATUS read is compared, whatever the model marks as known.
+  function void compare_status(mxu_tb_op op, row_data_t expected, row_data_t seen);
+    int busy = mxu_ref_pkg::STATUS_BUSY;
+    int freeze = mxu_ref_pkg::STATUS_FREEZE;
+    int count = int'(expected[mxu_ref_pkg::STATUS_COUNT_W-1:0]);
+    status_reads++;
+    status_counts[count]++;
+    if (seen == expected) return;
+    error($sformatf(
+          "%s STATUS read 0x%08h%s (count %0d busy %0d freeze %0d), expected 0x%08h (count %0d busy %0d freeze %0d)",
+          op.show(),
+          seen[CSR_W-1:0],
+          seen[ROW_W-1:CSR_W] == '0 ? "" : " with upper bits set",
+          seen[mxu_ref_pkg::STATUS_COUNT_W-1:0],
+          seen[busy],
+          seen[freeze],
+          expected[CSR_W-1:0],
+          count,
+          expected[busy],
+          expected[freeze]
+          ));
   endfunction
 
   // IDLE

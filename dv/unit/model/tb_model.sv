@@ -79,6 +79,23 @@ module tb_model;
           "%s: CSR 0x%03h read 0x%08h, expected 0x%08h", what, addr, seen, value));
   endfunction
 
+  // STATUS read with ops taken behind the CSRR before and in its issue cycle
+  function automatic csr_data_t status_read(int behind, int in_cycle, bit flush);
+    uop_t u = blank_uop(8'h1A, OP_CSRR);
+    result_t r;
+    row_data_t mask;
+    u.csr_addr = CSR_STATUS;
+    repeat (behind + 1) model.accepted();
+    model.issued(u);
+    repeat (in_cycle) model.accepted();
+    if (flush) model.flushed();
+    model.cycle_end();
+    check(model.pop_result_mask(r, mask), "STATUS returns a result");
+    check(mask == '1, "STATUS known on every bit");
+    model.flushed();
+    return r.data[CSR_W-1:0];
+  endfunction
+
   function automatic uop_t mem_uop(id_t id, bit write, int tile, addr_t base, addr_t stride,
                                    int row);
     uop_t u = blank_uop(id, write ? OP_STORE : OP_LOAD);
@@ -221,7 +238,12 @@ module tb_model;
     expect_csr(12'h006, 32'h0, "unlisted address");
     expect_csr(12'hFFF, 32'h0, "unlisted top address");
     status = csr_read(8'h11, CSR_STATUS, known);
-    check(known == 32'hFFFF_FFE0 && (status & known) == '0, "STATUS freeze and upper bits 0");
+    check(known == '1 && status == 32'h10, "STATUS busy with nothing queued");
+    check(status_read(0, 0, 1'b0) == 32'h10, "STATUS with nothing behind");
+    check(status_read(1, 0, 1'b0) == 32'h11, "STATUS with one op behind");
+    check(status_read(6, 1, 1'b0) == 32'h17, "STATUS with an op taken in the issue cycle");
+    check(status_read(0, 1, 1'b0) == 32'h11, "STATUS with one op taken in the issue cycle");
+    check(status_read(3, 0, 1'b1) == 32'h10, "STATUS with a flush in the issue cycle");
 
     csr_write(8'h12, CSR_CFG, 32'hFFFF_FFFF);
     expect_csr(CSR_CFG, 32'h1, "CFG keeps GATE_EN only");
