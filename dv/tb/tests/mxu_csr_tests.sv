@@ -49,6 +49,18 @@ package mxu_tb_csr_tests_pkg;
               ));
     endfunction
 
+    // STATUS as a CSRR must read it, from the accept and issue cycles at the ports:
+    // busy set, freeze clear, and the ops accepted behind the CSRR up to its issue
+    // cycle. It holds only when no flush or reset falls between the two.
+    function csr_data_t status_value(int number);
+      csr_data_t value = 32'h10;
+      if (!env.issue_of.exists(number)) return value;
+      foreach (env.accept_of[n]) begin
+        if (n > number && env.accept_of[n] <= env.issue_of[number]) value++;
+      end
+      return value;
+    endfunction
+
     // Reset value of every register, read right behind one another
     function void read_all_csrs(ref int numbers[$]);
       numbers.delete();
@@ -60,7 +72,7 @@ package mxu_tb_csr_tests_pkg;
         string label = $sformatf("%s, CSR 0x%03h", what, CSR_ADDRS[n]);
         case (CSR_ADDRS[n])
           CSR_ID: expect_csr(numbers[n], ID_FULL_SIZE, '1, label);
-          CSR_STATUS: expect_csr(numbers[n], '0, ~STATUS_TIMING_BITS, label);
+          CSR_STATUS: expect_csr(numbers[n], status_value(numbers[n]), '1, label);
           default: expect_csr(numbers[n], '0, '1, label);
         endcase
       end
@@ -160,7 +172,7 @@ package mxu_tb_csr_tests_pkg;
           CSR_ID: expect_csr(reads[n], ID_FULL_SIZE, '1, label);
           CSR_CFG: expect_csr(reads[n], written[n] & 32'h1, '1, label);
           CSR_FFLAGS: expect_csr(reads[n], written[n] & 32'h7, '1, label);
-          CSR_STATUS: expect_csr(reads[n], '0, ~STATUS_TIMING_BITS, label);
+          CSR_STATUS: expect_csr(reads[n], status_value(reads[n]), '1, label);
           default: expect_csr(reads[n], '0, '1, label);
         endcase
       end
@@ -245,7 +257,6 @@ package mxu_tb_csr_tests_pkg;
       int fault_store;
       id_t store_id;
       id_t load_id;
-      row_data_t data;
       watch_results();
 
       fill_lane0(0, E4M3_ONE);
@@ -272,14 +283,10 @@ package mxu_tb_csr_tests_pkg;
       status = read_csr(CSR_STATUS);
       for (int n = 0; n < 5; n++) void'(env.push(mk_zero(3)));
       settle();
-      if (result_of(status, data)) begin
-        $display("STATUS behind an MMA with 5 ops queued: 0x%08h", data[CSR_W-1:0]);
-        require(data[5] == 1'b0, "STATUS freeze set with no fault");
-        require(data[3:0] == 4'd5 || data[3:0] == 4'd6, $sformatf(
-                "STATUS queue count %0d with 5 ops behind the CSRR", data[3:0]));
-      end else begin
-        fail("no STATUS result");
-      end
+      require(status_value(status) == 32'h15, $sformatf(
+              "%0d ops accepted behind the STATUS read by its issue, expected 5",
+              status_value(status) - 32'h10));
+      expect_csr(status, 32'h15, '1, "STATUS behind an MMA with 5 ops queued");
 
       // CSR ops wait for older memory ops
       env.lsu.latency_once[CSR_TILE_AREA+64'h5000+64'd3*ROW_BYTES] = 90;
@@ -327,6 +334,112 @@ package mxu_tb_csr_tests_pkg;
     endtask
   endclass
 
+  // STATUS COUNT
+  class csr_status_test extends mxu_csr_base_test;
+    int before_issue;  // sweep runs by the accept of the younger op against the CSRR's issue
+    int at_issue;
+    int after_issue;
+
+    function new(mxu_tb_env env);
+      super.new(env, "csr_status");
+    endfunction
+
+    // The stimulus must reach the count that the case is about before the read is compared.
+    function void expect_status(int number, int count, string what);
+      csr_data_t value = status_value(number);
+      require(value == 32'h10 + csr_data_t'(count), $sformatf(
+              "%s: %0d ops accepted behind the CSRR by its issue, the case needs %0d",
+              what,
+              value - 32'h10,
+              count
+              ));
+      expect_csr(number, 32'h10 + csr_data_t'(count), '1, what);
+    endfunction
+
+    // One younger op is held back and offered delay cycles after the MMA issues, so that
+    // the sweep moves its accept across the issue cycle of the STATUS read.
+    task offer_around_issue(int delay);
+      int mma;
+      int status;
+      int younger;
+      int mma_issue;
+      int accept;
+      int issue;
+
+      mma    = env.push(mk_mma(0, 0, 1, FMT_INT8));
+      status = read_csr(CSR_STATUS);
+      while (!env.accept_of.exists(status)) env.wait_cycles(1);
+      env.core.hold = 1'b1;
+      younger = env.push(mk_zero(3));
+      env.wait_issue(mma, mma_issue);
+      while (env.cycle < mma_issue + delay) env.wait_cycles(1);
+      env.core.hold = 1'b0;
+      settle();
+
+      if (!env.issue_of.exists(status) || !env.accept_of.exists(younger)) begin
+        fail($sformatf("delay %0d: the STATUS read did not issue or the ZERO was not taken", delay));
+        return;
+      end
+      accept = env.accept_of[younger];
+      issue  = env.issue_of[status];
+      if (accept < issue) before_issue++;
+      else if (accept == issue) at_issue++;
+      else after_issue++;
+      $display("delay %0d: MMA issued in %0d, STATUS read in %0d, ZERO taken in %0d", delay,
+               mma_issue, issue, accept);
+      expect_status(status, accept <= issue ? 1 : 0, $sformatf(
+                    "STATUS with a ZERO taken %0d cycles after its issue", accept - issue));
+    endtask
+
+    task body();
+      int status;
+      int reads[$];
+      watch_results();
+
+      fill_lane0(0, 8'h01);
+      fill_lane0(1, 8'h01);
+      for (int c = 0; c < N_C_TILES; c++) void'(env.push(mk_zero(c)));
+      settle();
+
+      // nothing behind the read
+      status = read_csr(CSR_STATUS);
+      settle();
+      expect_status(status, 0, "STATUS alone");
+      void'(env.push(mk_mma(0, 0, 1, FMT_INT8)));
+      status = read_csr(CSR_STATUS);
+      settle();
+      expect_status(status, 0, "STATUS behind an MMA");
+
+      // one op behind it
+      void'(env.push(mk_mma(0, 0, 1, FMT_INT8)));
+      status = read_csr(CSR_STATUS);
+      void'(env.push(mk_zero(3)));
+      settle();
+      expect_status(status, 1, "STATUS with one ZERO behind it");
+
+      // seven ops fill the queue behind it, and two more wait outside
+      void'(env.push(mk_mma(1, 0, 1, FMT_INT8)));
+      status = read_csr(CSR_STATUS);
+      for (int n = 0; n < 9; n++) void'(env.push((n % 2 == 1) ? mk_readc(1, n) : mk_zero(3)));
+      settle();
+      expect_status(status, 7, "STATUS with a full queue behind it");
+
+      // four reads in a row behind an MMA
+      void'(env.push(mk_mma(2, 0, 1, FMT_INT8)));
+      for (int n = 0; n < 4; n++) reads.push_back(read_csr(CSR_STATUS));
+      settle();
+      foreach (reads[n]) expect_status(reads[n], 3 - n, $sformatf("STATUS read %0d of 4 in a row", n));
+
+      // one op taken before, in and after the issue cycle
+      for (int delay = 14; delay <= 28; delay++) offer_around_issue(delay);
+      $display("younger op taken before the issue in %0d runs, in the issue cycle in %0d, after in %0d",
+               before_issue, at_issue, after_issue);
+      require(before_issue > 0, "the sweep never took the ZERO before the issue cycle");
+      require(at_issue > 0, "the sweep never took the ZERO in the issue cycle");
+      require(after_issue > 0, "the sweep never took the ZERO after the issue cycle");
+    endtask
+  endclass
+
   // TEST SELECTION
   function automatic mxu_tb_test make_test(mxu_tb_env env, string name);
     case (name)
@@ -344,6 +457,10 @@ package mxu_tb_csr_tests_pkg;
       end
       "csr_order": begin
         csr_order_test t = new(env);
+        return t;
+      end
+      "csr_status": begin
+        csr_status_test t = new(env);
         return t;
       end
       default: return null;
