@@ -305,6 +305,38 @@ package mxu_tb_crand_tests_pkg;
     endtask
   endclass
 
+  // STATUS READS IN TRAFFIC
+  // Every drawn CSRR reads STATUS, and CSRRs are three times as common as in the
+  // default mix, so reads meet the queue at every depth under the drawn gaps.
+  class crand_status_test extends crand_test;
+    function new(mxu_tb_env env, string name);
+      super.new(env, name, 400);
+      env.item.kind_pct = '{35, 18, 10, 5, 10, 15, 4, 3};
+      env.cfg.c_clean.constraint_mode(0);
+    endfunction
+
+    virtual function bit draw_cfg();
+      return env.cfg.randomize() with {
+        fault_per_mille <= 6;
+        flush_per_mille <= 3;
+      };
+    endfunction
+
+    virtual function bit draw_op();
+      return env.item.randomize() with {kind == OP_CSRR -> csr_pick == 3'(CSR_STATUS);};
+    endfunction
+
+    task body();
+      string line = "STATUS reads by count:";
+      super.body();
+      foreach (env.sb.status_counts[n]) line = {line, $sformatf(" %0d:%0d", n, env.sb.status_counts[n])};
+      $display("%s", line);
+      require(env.sb.status_reads >= 30, $sformatf(
+              "only %0d STATUS reads were compared", env.sb.status_reads));
+      require(env.sb.status_counts.num() >= 3, "STATUS reads met fewer than three queue depths");
+    endtask
+  endclass
+
   // TEST SELECTION
   function automatic mxu_tb_test make_test(mxu_tb_env env, string name);
     case (name)
@@ -330,6 +362,10 @@ package mxu_tb_crand_tests_pkg;
       end
       "crand_reset": begin
         crand_reset_test t = new(env, name);
+        return t;
+      end
+      "crand_status": begin
+        crand_status_test t = new(env, name);
         return t;
       end
       default: return null;
