@@ -38,7 +38,10 @@ as a second thread that pushes micro-ops and waits on the loop.
   are matched to their op by that tag. A reset drops the ops in flight and their tags.
   From the responses it computes the fault, restart row and cause that the done report must
   carry. Results are due exactly one cycle after the issue of their READC or CSRR and
-  are compared on the bytes the model knows. At the end of each test every tile is stored to
+  are compared on the bytes the model knows. The model also counts the ops accepted at the core
+  port less those reported issued or flushed, and it gives a STATUS read the count at the end
+  of the CSRR's issue cycle, with busy set and freeze clear. Every bit of a STATUS read is
+  compared. At the end of each test every tile is stored to
   memory and FFLAGS is read, and every memory row written by the test or the unit is compared
   with the model.
 - The coverage object ``mxu_tb_cov`` samples the covergroups of the test plan. The scoreboard
@@ -167,6 +170,9 @@ Checks made in every test
      - in-order issue, flush
    * - every READC and CSRR result arrives in t+1 with its id and the model's data
      - issue and completion
+   * - a STATUS read shows the ops accepted behind its CSRR up to the end of the issue cycle,
+       busy set and freeze clear
+     - registers
    * - READC or STORE of a C issues no earlier than t+22 of an older MMA on it
      - issue and completion
    * - MMAs issue at least 16 cycles apart
@@ -283,6 +289,11 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
      - register values after reset, access to every register and read-only field, sticky flags,
        and CSR ops behind older work
      - registers, CSR issue order
+   * - csr_status
+     - STATUS read alone, behind an MMA, with one op and with seven ops behind it (the queue
+       full and two more offered), four reads in a row, and one op offered so that it is taken
+       before, in and after the issue cycle of the read
+     - the STATUS count at the end of the issue cycle
    * - replay_flush_early, replay_war_short, replay_store_load, replay_two_faults_younger_first
      - the protocol-model counterexamples replayed at the ports
      - flush before the trap, WAR with the shortest LSU latency, STORE then LOAD of one row set,
@@ -327,6 +338,10 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
        with its own LSU configuration, two seeds
      - reset under traffic with old responses still arriving, an op offered in the first cycle
        after reset
+   * - crand_status
+     - 400 drawn ops with CSRRs at 15%, every one of them a STATUS read, under a drawn LSU
+       configuration with up to 6 faults per 1000 requests and up to 3 flushes per 1000 cycles
+     - STATUS at every queue depth in traffic, at least 30 reads over at least three counts
    * - drain_reuse
      - rounds of MMAs issued exactly 16 cycles apart, each C tile read back by READC or STORE
        after the round: per format, one op on each C tile and then C0 again, INT8 and INT4 chains
