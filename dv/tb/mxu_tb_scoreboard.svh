@@ -329,14 +329,16 @@ class mxu_tb_scoreboard;
     int busy = mxu_ref_pkg::STATUS_BUSY;
     int freeze = mxu_ref_pkg::STATUS_FREEZE;
     int count = int'(expected[mxu_ref_pkg::STATUS_COUNT_W-1:0]);
+    string upper = "";
     status_reads++;
     status_counts[count]++;
     if (seen == expected) return;
+    if (seen[ROW_W-1:CSR_W] != '0) upper = " with upper bits set";
     error($sformatf(
           "%s STATUS read 0x%08h%s (count %0d busy %0d freeze %0d), expected 0x%08h (count %0d busy %0d freeze %0d)",
           op.show(),
           seen[CSR_W-1:0],
-          seen[ROW_W-1:CSR_W] == '0 ? "" : " with upper bits set",
+          upper,
           seen[mxu_ref_pkg::STATUS_COUNT_W-1:0],
           seen[busy],
           seen[freeze],

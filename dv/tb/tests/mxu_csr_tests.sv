@@ -51,7 +51,8 @@ package mxu_tb_csr_tests_pkg;
 
     // STATUS as a CSRR must read it, from the accept and issue cycles at the ports:
     // busy set, freeze clear, and the ops accepted behind the CSRR up to its issue
-    // cycle. It holds only when no flush or reset falls between the two.
+    // cycle. An op discarded by a flush counts from its accept after the flush, and a
+    // reset between the two is not allowed for.
     function csr_data_t status_value(int number);
       csr_data_t value = 32'h10;
       if (!env.issue_of.exists(number)) return value;
@@ -339,6 +340,7 @@ package mxu_tb_csr_tests_pkg;
     int before_issue;  // sweep runs by the accept of the younger op against the CSRR's issue
     int at_issue;
     int after_issue;
+    int flush_at_issue;
 
     function new(mxu_tb_env env);
       super.new(env, "csr_status");
@@ -391,6 +393,44 @@ package mxu_tb_csr_tests_pkg;
                     "STATUS with a ZERO taken %0d cycles after its issue", accept - issue));
     endtask
 
+    // A flush placed delay cycles after the MMA issues, near the issue of a read with two
+    // ZEROs behind it. The queue is empty at the end of a flush cycle, so a read that issues
+    // in it counts nothing.
+    task flush_around_issue(int delay);
+      int mma;
+      int status;
+      int mma_issue;
+      int flush_cycle;
+      int issue;
+      bit flushed = 1'b0;
+
+      mma    = env.push(mk_mma(0, 0, 1, FMT_INT8));
+      status = read_csr(CSR_STATUS);
+      void'(env.push(mk_zero(3)));
+      void'(env.push(mk_zero(2)));
+      env.wait_issue(mma, mma_issue);
+      flush_cycle = mma_issue + delay;
+      env.core.flush_at = flush_cycle;
+      settle();
+
+      foreach (env.flush_cycles[n]) flushed = flushed || env.flush_cycles[n] == flush_cycle;
+      if (!env.issue_of.exists(status) || !flushed) begin
+        fail($sformatf("flush delay %0d: the STATUS read did not issue or the flush was lost",
+                       delay));
+        return;
+      end
+      issue = env.issue_of[status];
+      $display("flush delay %0d: MMA issued in %0d, flush in %0d, STATUS read in %0d", delay,
+               mma_issue, flush_cycle, issue);
+      if (issue == flush_cycle) begin
+        flush_at_issue++;
+        expect_status(status, 0, "STATUS with a flush in its issue cycle");
+      end else begin
+        expect_csr(status, status_value(status), '1, $sformatf(
+                   "STATUS with a flush %0d cycles after its issue", flush_cycle - issue));
+      end
+    endtask
+
     task body();
       int status;
       int reads[$];
@@ -417,12 +457,22 @@ package mxu_tb_csr_tests_pkg;
       settle();
       expect_status(status, 1, "STATUS with one ZERO behind it");
 
-      // seven ops fill the queue behind it, and two more wait outside
+      // seven ops fill the queue behind it
+      void'(env.push(mk_mma(1, 0, 1, FMT_INT8)));
+      status = read_csr(CSR_STATUS);
+      for (int n = 0; n < 7; n++) void'(env.push((n % 2 == 1) ? mk_readc(1, n) : mk_zero(3)));
+      settle();
+      expect_status(status, 7, "STATUS with a full queue behind it");
+
+      // the same with two more ops waiting outside the queue, so one may be taken as the
+      // read leaves it
       void'(env.push(mk_mma(1, 0, 1, FMT_INT8)));
       status = read_csr(CSR_STATUS);
       for (int n = 0; n < 9; n++) void'(env.push((n % 2 == 1) ? mk_readc(1, n) : mk_zero(3)));
       settle();
-      expect_status(status, 7, "STATUS with a full queue behind it");
+      $display("STATUS with a full queue and two ops waiting: %0d ops taken behind it by its issue",
+               status_value(status) - 32'h10);
+      expect_csr(status, status_value(status), '1, "STATUS with a full queue and two ops waiting");
 
       // four reads in a row behind an MMA
       void'(env.push(mk_mma(2, 0, 1, FMT_INT8)));
@@ -437,6 +487,10 @@ package mxu_tb_csr_tests_pkg;
       require(before_issue > 0, "the sweep never took the ZERO before the issue cycle");
       require(at_issue > 0, "the sweep never took the ZERO in the issue cycle");
       require(after_issue > 0, "the sweep never took the ZERO after the issue cycle");
+
+      // a flush before, in and after the issue cycle
+      for (int delay = 20; delay <= 24; delay++) flush_around_issue(delay);
+      require(flush_at_issue > 0, "no flush fell in the issue cycle of a STATUS read");
     endtask
   endclass
 
