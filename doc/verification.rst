@@ -290,9 +290,10 @@ at random values (``+verilator+rand+reset+2``). Each prints one closing line,
        and CSR ops behind older work
      - registers, CSR issue order
    * - csr_status
-     - STATUS read alone, behind an MMA, with one op and with seven ops behind it (the queue
-       full and two more offered), four reads in a row, and one op offered so that it is taken
-       before, in and after the issue cycle of the read
+     - STATUS read alone, behind an MMA, with one op and with seven ops behind it, with the
+       queue full and two more offered, four reads in a row, one op offered so that it is taken
+       before, in and after the issue cycle of the read, and a flush before, in and after that
+       cycle
      - the STATUS count at the end of the issue cycle
    * - replay_flush_early, replay_war_short, replay_store_load, replay_two_faults_younger_first
      - the protocol-model counterexamples replayed at the ports
