@@ -51,8 +51,8 @@ package mxu_tb_csr_tests_pkg;
 
     // STATUS as a CSRR must read it, from the accept and issue cycles at the ports:
     // busy set, freeze clear, and the ops accepted behind the CSRR up to its issue
-    // cycle. An op discarded by a flush counts from its accept after the flush, and a
-    // reset between the two is not allowed for.
+    // cycle. An op that a flush discards counts from its accept after the flush, so
+    // the value does not hold for a flush after the issue, nor across a reset.
     function csr_data_t status_value(int number);
       csr_data_t value = 32'h10;
       if (!env.issue_of.exists(number)) return value;
@@ -402,12 +402,16 @@ package mxu_tb_csr_tests_pkg;
       int mma_issue;
       int flush_cycle;
       int issue;
+      int last;
+      int first_accept;  // of the second ZERO, before any flush
       bit flushed = 1'b0;
 
       mma    = env.push(mk_mma(0, 0, 1, FMT_INT8));
       status = read_csr(CSR_STATUS);
       void'(env.push(mk_zero(3)));
-      void'(env.push(mk_zero(2)));
+      last = env.push(mk_zero(2));
+      while (!env.accept_of.exists(last)) env.wait_cycles(1);
+      first_accept = env.accept_of[last];
       env.wait_issue(mma, mma_issue);
       flush_cycle = mma_issue + delay;
       env.core.flush_at = flush_cycle;
@@ -425,9 +429,13 @@ package mxu_tb_csr_tests_pkg;
       if (issue == flush_cycle) begin
         flush_at_issue++;
         expect_status(status, 0, "STATUS with a flush in its issue cycle");
+      end else if (flush_cycle > issue) begin
+        require(first_accept < issue, "the ZEROs were not both taken before the STATUS read issued");
+        expect_csr(status, 32'h12, '1, $sformatf(
+                   "STATUS with a flush %0d cycles after its issue", flush_cycle - issue));
       end else begin
         expect_csr(status, status_value(status), '1, $sformatf(
-                   "STATUS with a flush %0d cycles after its issue", flush_cycle - issue));
+                   "STATUS with a flush %0d cycles before its issue", issue - flush_cycle));
       end
     endtask
 
