@@ -351,7 +351,7 @@ or to read-only registers are ignored.
      - 0
    * - 0x005
      - STATUS
-     - [3:0] younger ops in the queue, [4] busy, [5] freeze, as they stand at the end of the
+     - [3:0] younger ops in the queue, [4] busy, [5] freeze, as they stand at the start of the
        issue cycle of the CSRR
      - RO
      - 0
@@ -360,7 +360,8 @@ GATE_EN changes power only. Results and cycle counts are the same with it on or 
 
 A CSRR issues only when every older op is complete, and it is itself in flight until its result, so
 STATUS read by a CSRR always shows busy set and freeze clear. Only the count carries information
-there (the ops accepted behind the CSRR up to its issue cycle).
+there. It holds the ops accepted behind the CSRR before its issue cycle and not flushed by then, so
+an op accepted or a flush in the issue cycle itself does not show.
 
 Latency and throughput
 ----------------------

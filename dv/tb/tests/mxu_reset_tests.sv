@@ -220,7 +220,7 @@ package mxu_tb_reset_tests_pkg;
         case (CSR_ADDRS[n])
           CSR_ID: expect_csr(csrs[n], ID_FULL_SIZE, '1, label);
           CSR_CFG: expect_csr(csrs[n], (kind == FIRST_CSRW) ? 32'h1 : 32'h0, '1, label);
-          CSR_STATUS: expect_csr(csrs[n], '0, ~STATUS_TIMING_BITS, label);
+          CSR_STATUS: expect_csr(csrs[n], status_value(csrs[n]), '1, label);
           default: expect_csr(csrs[n], '0, '1, label);
         endcase
       end
