@@ -97,8 +97,9 @@ First review
      - high
      - The tile file uses 1R1W RAM wrappers mapped to fakeregfile macros. Layout runs unit by unit at
        4x4 (2x2 where needed), and synthesis keeps the PE and the FP lane hierarchical.
-     - ``make pnr`` (per-unit 4x4 layouts, the result of each unit in the Layout section of the
-       README) and ``make synth`` (cell count and slack in the README)
+     - the complete ``make pnr`` of the README's Layout section (per-unit 4x4 layouts, seven of
+       nine units pass, mxu_arr misses and mxu_res has no figure) and ``make synth`` (cell count
+       and slack in the README)
    * - DR-12
      - Proofs at K = 2 with one step an op run a schedule that the 16-step design never runs.
      - medium
@@ -181,7 +182,8 @@ Drain and port-timing review
        The result lanes sit in two halves at opposite edges, and the leaves route no signal above
        M4.
      - - the wiring count in the Floorplan section of the specification
-       - ``make pnr`` of mxu_arr and mxu_res at 4x4
+       - the complete ``make pnr`` of the README's Layout section, where mxu_arr misses on the B
+         broadcast, not on the drain, and mxu_res has no figure, so the row stays open
        - ``drain_reuse``, ``reset_beat0`` and ``reset_beat1``
        - the ``tb_arr`` and ``tb_res`` directed drain cases
        - the ``make formal`` tasks drain0, drain1, drainfp0, drainfp1 and drain_cover
@@ -196,8 +198,9 @@ Drain and port-timing review
      - Every port delay is given against a virtual port clock with a source latency, the 100 ps
        budget before clock tree synthesis and the unit's own measured mean insertion delay after
        it, set by a post-CTS hook before the repair. No delay refers to a pin inside a unit.
-     - ``make pnr`` of mxu_ldst, with its worst input and output paths and their port clock
-       latency in the report
+     - the complete ``make pnr`` of the README's Layout section, where mxu_ldst passes at both
+       corners with no hold buffer and shows its worst input and output paths with their port
+       clock latency
    * - DR-15
      - Track budget. The first count of the fix took M9 as a routing layer. The stock ASAP7 flow
        routes M2 to M7 at 75% of the tracks, so the 650 drain wires of a column at each edge had
