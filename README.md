@@ -93,22 +93,23 @@ Targets are the specification's. The test figures come from the runs of the last
 | back-to-back MMAs on different C tiles, drains reusing the drain registers | every 16 cycles | 16 cycles in every format | `make coverage`, drain_reuse |
 | tile load bandwidth, LSU latency uniform 4 to 30 cycles | at least 60 B/cycle | 62.4 B/cycle | `make coverage`, load_bw |
 | double-buffered load and compute loop | none (figure only) | 50.4% array busy, 32.2 B/cycle | `make coverage`, dbuf_stream |
-| tests | all pass | 63 of 63 (9 unit testbenches, 54 top-level runs) | `make coverage` |
+| tests | all pass | 79 of 79 (9 unit testbenches, 70 top-level runs) | `make coverage` |
 | lines of rtl/ with a coverage point | at least 90% | 100.0% (1,023 of 1,023) with the two listed exclusions | `make coverage` |
 | branches of rtl/ | at least 90% | 100.0% (352 of 352) with the two listed exclusions | `make coverage` |
 | cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` |
 | proof tasks and harness simulations | all pass | 22 of 22 (20 tasks, 2 harness simulations) | `make formal` |
 | mutants | every row killed, at most two waived | 29 killed, 1 waived (m28, proved equivalent) | `make mutants` |
-| .ci/run wall time | about 30 minutes | 34 min 35 s, with make gl on one core for its first 21 minutes | `.ci/run` |
+| .ci/run wall time | about 30 minutes | 24 min 26 s, beside a layout run at low priority | `.ci/run` |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` |
 | cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops) | `make synth` |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` |
 | cells, 4x4 netlist | none | 227,528 (32 RAM black boxes) | `make gl` |
 
-That .ci/run printed 119 passed, 0 failed, running its targets one after another. Its longest step
-was the full-size coverage build of tb_arr (1,040 s), nearly all of it spent compiling one C++
-function into which Verilator had unrolled the checker loops. With those loops kept rolled, the same
-build takes 328 CPU seconds. The row and column loops of tb_res are kept rolled in the same way.
+That .ci/run, on a clean clone with an empty HOME, printed 135 passed, 0 failed. Its targets ran
+side by side on 8 cores while the layout of mxu_trf_4 ran at a lower scheduling priority. Its
+longest step was the full-size top-level build with coverage (1,027 s). The checker loops of
+tb_arr and the row and column loops of tb_res are kept rolled, because unrolled they made one C++
+function that took 16 of the 17 minutes of the tb_arr build in the run before.
 
 `make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed in
 their own runs and stand in the block run as timing models. Its first run on the drain design
@@ -118,8 +119,8 @@ row pair, and the figures above are from the run after that change. The worst pa
 `i_mem_req_ready` into the tag table of mxu_ldst. The dbuf_stream figure is bounded by the port,
 because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1 KiB in 16 cycles.
 
-`make coverage` runs 9 unit testbenches and 54 top-level runs at fixed seeds from random initial
-state. Twelve of the top-level runs are constrained-random tests (crand_*), which draw micro-ops,
+`make coverage` runs 9 unit testbenches and 70 top-level runs at fixed seeds from random initial
+state. Thirteen of the top-level runs are constrained-random tests (crand_*), which draw micro-ops,
 tile images and the behaviour of the core and LSU models from classes with constraints. Verilator
 places coverage points only in procedural code, so continuous assignments (most of the array
 wiring and of the input tile file) are not measured. The two exclusions and their reasons are in
@@ -153,8 +154,10 @@ reading 13 rows are in control logic and 17 in the datapath.
 
 `make gl` synthesizes the 4x4 top flat for ASAP7 with the RAM wrapper kept as a black box, and runs
 the netlist in Icarus Verilog with the platform's cell models and the behavioural RAM, from unknown
-state. Its last synthesis took 1,272 s while .ci/run used the other cores, and the Icarus compile
-and run took 30 s and 27 s. `make gl GL_STEPS=rtl` runs the same testbench on the RTL in Verilator.
+state. Its last synthesis, of this RTL beside the layout runs, took 1,549 s, and the Icarus compile
+and run took 34 s and 34 s. The testbench then changed in form only (one per-cycle task), and
+`make gl GL_STEPS=sim` on this tree ran it against the same netlist and passed.
+`make gl GL_STEPS=rtl` runs the same testbench on the RTL in Verilator.
 
 `make model` checks the two Murphi models of the memory-port protocol.
 
@@ -201,70 +204,79 @@ an unparsed line or any missed criterion. The cell count and area leave out fill
 the port latency is the slow-corner mean insertion delay set after clock tree synthesis, and
 slacks are in ps.
 
-The figures were measured this session by the run and report scripts of `make pnr`, one unit at a
-time with one to four cores each. A complete `make pnr` has not been run, and the block is not
-released.
+The figures below are from one complete `make pnr` (PNR_JOBS=3, MXU_CORES=4) on this tree, with
+one difference. In that run the release field of the ID register read 0x10, a constant of
+mxu_csr only, and it reads 0x01 here because the block is not released. The run failed on
+mxu_arr_4, so its closing `make gl` did not run. `make gl` was run on its own on this tree and
+passes (Measured results).
 
 | unit | cells | macros | area (um2) | port latency | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | no delay | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | mxu_pe | 7,101 | 0 | 866.7 | 216.4 | +603.5 | +105.8 | +1254.8 | +39.2 | 0 | 0 | 0 | pass |
-| mxu_res_lane | 6,995 | 0 | 858.8 | 138.7 | +277.1 | +81.9 | +1110.5 | +0.9 | 0 | 0 | 0 | pass |
-| mxu_csr_4 | 304 | 0 | 40.0 | 85.8 | +1469.5 | +54.9 | +1581.9 | +15.9 | 0 | 0 | 0 | pass |
-| mxu_unpk_4 | 9,971 | 0 | 1,248.6 | 162.1 | +883.3 | +85.4 | +1382.5 | -15.9 | 0 | 0 | 0 | fail (BC hold) |
+| mxu_res_lane | 6,995 | 0 | 858.8 | 138.7 | +277.1 | +81.9 | +1110.5 | +50.3 | 0 | 0 | 0 | pass |
+| mxu_ldst_4 | 30,595 | 0 | 4,246.0 | 296.7 | +391.0 | +82.4 | +641.7 | +0.5 | 0 | 0 | 0 | pass |
+| mxu_unpk_4 | 8,680 | 0 | 1,154.5 | 162.1 | +873.6 | +85.5 | +1374.4 | +38.1 | 0 | 0 | 0 | pass |
+| mxu_seq_4 | 9,402 | 0 | 1,420.4 | 200.8 | +336.8 | +84.6 | +426.5 | +34.4 | 0 | 0 | 0 | pass |
+| mxu_csr_4 | 306 | 0 | 38.3 | 86.1 | +1505.4 | +76.0 | +1596.2 | +52.2 | 0 | 0 | 0 | pass |
+| mxu_arr_4 | - | 16 | - | - | - | - | - | - | - | - | - | fail (global placement diverged) |
+| mxu_res_4 | - | 8 | - | - | - | - | - | - | - | - | - | no figure (stopped in detailed routing) |
+| mxu_trf_4 | 12,713 | 32 | 4,406.8 | 253.7 | +891.2 | +83.7 | +1331.2 | +4.3 | 0 | 0 | 0 | pass |
 
-- mxu_res_lane, mxu_csr_4 and mxu_unpk_4 ran before the post-CTS hook raised the minimum output
-  delay by the gap between the corners. Their output hold checks therefore took the slow-corner
-  latency at the fast corner too, which is stricter at both corners than the current constraints.
-  The mxu_unpk_4 miss is such a check (o_a_opnd[225], 146.2 ps against 162.1 ps at BC). It was not
-  run again with the current hook. The first mxu_pe attempt missed the same way (-18.2 ps at BC)
-  and passes with the current hook.
+- mxu_trf_4 has the thinnest BC hold margin after mxu_ldst_4 (+4.3 ps).
+- mxu_ldst_4 met hold at both corners with no hold buffer: the repair after clock tree synthesis
+  and the one after global routing found no hold violation. Its BC hold margin is +0.5 ps.
+  Detailed routing took 1 h 55 min and seven passes (8,178 violations after the first, 0 after
+  the last) with a peak of 10.7 GB.
+- Every unit that passes shows one input and one output path with the port clock latency in its
+  signoff report (7_port_paths.txt).
 - The mxu_pe abstract is 51.05 um square, and it blocks M1 to M4 only.
-
-These units did not finish:
-
-- mxu_ldst_4 passed clock tree synthesis with no hold violation and no hold buffer, where the
-  earlier constraints had stopped it at the flow's buffer limit. After global routing the worst
-  slack was +385.6 ps setup and +25.7 ps hold, again with no hold buffer, in 32,083 instances.
-  Detailed routing ended its first pass with 6,311 violations and was stopped in its second pass
-  to free memory for the CI run, so the unit has no final figure. An earlier attempt with the
-  first version of the hook added 4,206 hold buffers on outputs and was killed in detailed routing
-  when the machine ran out of memory.
-- mxu_res_4 (8 lanes of the new abstract, two halves) had no setup or hold violation after clock
-  tree synthesis and no overflow in global routing (M2 at 10.4%). The repair after global routing
-  started from 22 hold endpoints at -17.4 ps. It was in its first pass of detailed routing when it
-  was stopped with the runs above.
-- mxu_arr_4 (16 PE abstracts and the drain registers) had no overflow in global routing (M5 11.7%,
-  M6 11.0%, M7 1.2%), which the single-cycle drain of the earlier design could not reach. The
-  repair after global routing ended at -48.0 ps WC setup on 9 endpoints, worst at
-  g_row[3].g_col[1].u_pe/i_b[33]. The path is the B broadcast from i_b_opnd at the unit edge
-  through six buffers (580 ps) across a 326 um core, into a PE whose timing model needs i_b 1,177
-  ps before the clock. Pins of mxu_arr placed by column and a denser core are the next attempt,
-  and a register at the PE input or a budget of its own for i_b_opnd the fallback. It was stopped
-  with the runs above.
-- mxu_seq_4 and mxu_trf_4 were not laid out with the current scripts. Both passed in the earlier
-  layout with the reference-pin constraints.
+- mxu_arr_4 misses after two attempts. The first, at 40% utilization with the pins left to the
+  flow, had no overflow in global routing (M5 11.7%, M6 11.0%, M7 1.2%), and the repair after
+  global routing ended at -48.0 ps WC setup on 9 endpoints, worst at
+  g_row[3].g_col[1].u_pe/i_b[33]. That path is the B broadcast from i_b_opnd at the unit edge
+  through six buffers (580 ps) across a 326 um core, into a PE whose timing model needs i_b
+  1,177 ps before the clock. That run was stopped after global routing, and its slack is the best
+  figure. The second, in this run, put the B operands on the top edge (syn/pnr/pins.tcl) at 50%
+  utilization. Its global placement diverged (GPL-0305) after 4,130 iterations, with 938 um2 of
+  the unit's own cells between the 16 PE macros and their halos, inflated by 65% for routability
+  and 33% for timing.
+- mxu_res_4 did not finish in two attempts. The first was stopped in detailed routing in an
+  earlier run. In this run its detailed routing was killed when the machine ran out
+  of memory, at 20% of the first pass and 13.7 GB, beside the detailed routing of mxu_ldst_4. It
+  was started again from its global route with two threads, reached 30% of the first pass with
+  1,099 violations at 15.1 GB, and was stopped to leave the machine to the test runs, so it has no
+  figure. It had no setup or hold violation after clock tree synthesis and no overflow in global
+  routing (M2 10.4%), and the repair after global routing started from 22 hold endpoints. Why its
+  router needs half again the memory of mxu_ldst_4 (10.7 GB) was not looked into.
 
 ## Known issues
 
-Work that lands with these open items. No test in the suite fails.
+The block has these open items. No test in the suite fails, and the known-issues test list is empty.
 
-- `make pnr` has not passed for every unit, so the block is not released and ID_VERSION stays
-  0x01. mxu_pe, mxu_res_lane and mxu_csr pass. mxu_unpk misses BC hold by 15.9 ps under the
-  earlier hook. mxu_ldst, mxu_res and mxu_arr did not finish (see Layout), and mxu_arr misses WC
-  setup by 48.0 ps after global routing on the B broadcast. mxu_seq and mxu_trf were not laid out
-  again. This is the first attempt at mxu_arr and mxu_res on the two-beat drain.
+- `make pnr` does not pass for every unit, so the block is not released and the ID register's
+  release field reads 0x01. mxu_arr_4 misses after two attempts (-48.0 ps WC setup on the B
+  broadcast after global routing, then a global placement that diverged at 50% utilization).
+  The B broadcast needs an RTL change, a register on the broadcast or a shorter path from the PE's
+  i_b to its first flops (1,177 ps of the 2,500 ps cycle in the PE timing model), and neither was
+  made. mxu_res_4 has no figure (see Layout).
 - The flow times both corners with one set of constraints, so the port clock carries the
   slow-corner mean insertion delay, and the minimum output delay is raised by the gap to the
   fast-corner mean (108 ps in mxu_ldst). Input hold at the fast corner and output hold at the slow
   corner are then lenient by that gap. A latency per corner needs a constraint mode per corner,
   which the stock flow does not set up.
-- The last complete .ci/run took 34 min 35 s, above the half hour, with its targets one after
-  another. make ci now runs them side by side and has not yet had a full run on an idle machine.
-  The stages add up to about 8,000 CPU seconds, so we expect about 20 minutes on 8 idle cores.
-  Its one full run so far shared the machine with other jobs at a load average near 25 and was
-  stopped after 30 minutes. By then four drain proofs had reached their 900 s limit and two mutant
-  baselines their 480 s limit, so on a busy machine these wall-clock limits can fail a run that
-  passes alone.
+- The formal and mutant targets have wall-clock limits (900 s a proof task, 480 s a mutant run),
+  so on a machine busy with other jobs they can fail a run that passes alone.
+- STATUS read through a CSRR always shows busy set and freeze clear, because a CSRR waits for every
+  older op and is in flight itself (Registers in the interface document). Only its queue count
+  carries information, and there is no other way to read the register.
+- The top-level testbench builds only at the full size, because it takes the array size from
+  mxu_pkg. The 4x4 and 2x2 builds are covered by the unit testbenches, lint, elab and the proofs.
+- The interface document does not say what o_idle shows in reset (it keeps its value for the
+  first reset cycle and is high from the second), whether a one-cycle reset is allowed (the
+  reset tests use it and pass), that i_flush is ignored in reset, or whether the rows of a STORE
+  cut by reset were written (the reference model treats them as unknown).
+- No test sends two ops with the same id while both are in flight. The interface says the id is
+  never interpreted, and the core model never reuses a live id.
 - The full-size wiring count and the far-pair delay in the Floorplan section of the specification
   are estimates. No run checks them, because `make synth` has no wires and the 4x4 layout has one
   pair per half, next to its edge. The far pairs' buses must take M7, because on M5 the path would
