@@ -19,20 +19,93 @@ module mxu_arr
     input drain_t i_drain,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Only the assertions read the op fields.
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Decoded operands and step controls of the next array step, from mxu_unpk
     input arr_ctl_t            i_arr_ctl,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input pe_ctl_t  [ROWS-1:0] i_pe_ctl,
+    input pe_ctl_t             i_pe_ctl,
     input a_opnd_t  [ROWS-1:0] i_a_opnd,
     input b_opnd_t  [COLS-1:0] i_b_opnd,
 
-    output pe_out_t [ROWS/2-1:0][COLS-1:0] o_drain_bus
+    output arr_ctl_t                        o_arr_ctl,   // op of the array step, to mxu_res
+    output pe_out_t  [ROWS/2-1:0][COLS-1:0] o_drain_bus
 );
 
   localparam int PAIRS = ROWS / 2;
 
   pe_out_t [ROWS-1:0][COLS-1:0] pe_out;
+  pe_ctl_t [ROWS-1:0] pe_ctl;
+  a_opnd_t [ROWS-1:0] a_opnd;
+  b_opnd_t [COLS-1:0] b_opnd;
+  arr_ctl_t arr_ctl_r;
+
+  // STEP CONTROL
+  // Every row of cells takes its controls from a flop of its own, because one flop into all
+  // of them misses the cycle. The copies are equal, so each is marked keep to stop synthesis
+  // from merging them. They run on the free clock and load every cycle, so an idle array
+  // holds valid low and every copy leaves reset known.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arr_ctl_r <= '0;
+    end else begin
+      arr_ctl_r <= i_pe_ctl.valid ? i_arr_ctl : '0;
+    end
+  end
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_row_ctl
+    pe_ctl_t pe_ctl_r;
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pe_ctl_r <= '0;
+      end else begin
+        pe_ctl_r <= i_pe_ctl;
+      end
+    end
+
+    assign pe_ctl[row] = pe_ctl_r;
+  end
+
+  // OPERAND REGISTERS
+  // One register per row (A) and per column (B), placed at the middle of its line, so the
+  // wire from mxu_unpk and the wire to the farthest cell split the distance between the
+  // decode cycle and the step. The clock runs in array steps only.
+  for (genvar row = 0; row < ROWS; row++) begin : g_a_reg
+    logic    opnd_clk;
+    a_opnd_t opnd_r;
+
+    mxu_clkgate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (i_pe_ctl.valid),
+        .i_test_en(1'b0),
+        .o_gclk   (opnd_clk)
+    );
+
+    always_ff @(posedge opnd_clk) begin
+      opnd_r <= i_a_opnd[row];
+    end
+
+    assign a_opnd[row] = opnd_r;
+  end
+
+  for (genvar col = 0; col < COLS; col++) begin : g_b_reg
+    logic    opnd_clk;
+    b_opnd_t opnd_r;
+
+    mxu_clkgate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (i_pe_ctl.valid),
+        .i_test_en(1'b0),
+        .o_gclk   (opnd_clk)
+    );
+
+    always_ff @(posedge opnd_clk) begin
+      opnd_r <= i_b_opnd[col];
+    end
+
+    assign b_opnd[col] = opnd_r;
+  end
+
+  assign o_arr_ctl = arr_ctl_r;
 
   // CELLS
   for (genvar row = 0; row < ROWS; row++) begin : g_row
@@ -43,11 +116,11 @@ module mxu_arr
           .i_clk    (i_clk),
           .i_rst_n  (i_rst_n),
           .i_gate_en(i_gate_en),
-          .i_valid  (i_pe_ctl[row].valid),
-          .i_load   (i_pe_ctl[row].load),
-          .i_fp     (i_pe_ctl[row].fp),
-          .i_a      (i_a_opnd[row]),
-          .i_b      (i_b_opnd[col]),
+          .i_valid  (pe_ctl[row].valid),
+          .i_load   (pe_ctl[row].load),
+          .i_fp     (pe_ctl[row].fp),
+          .i_a      (a_opnd[row]),
+          .i_b      (b_opnd[col]),
           .o_pe     (pe_out[row][col])
       );
     end
@@ -96,30 +169,57 @@ module mxu_arr
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_row_ctl_equal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pe_ctl == {ROWS{i_pe_ctl[0]}});
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pe_ctl == {ROWS{pe_ctl[0]}});
 
   a_row_ctl_decode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pe_ctl[0].valid == i_arr_ctl.valid
-      && i_pe_ctl[0].load == (i_arr_ctl.valid && i_arr_ctl.chain_start && i_arr_ctl.step == '0)
-      && i_pe_ctl[0].fp == (i_arr_ctl.valid && i_arr_ctl.fmt inside {FMT_E4M3, FMT_E5M2}));
+      pe_ctl[0].valid == arr_ctl_r.valid
+      && pe_ctl[0].load == (arr_ctl_r.valid && arr_ctl_r.chain_start && arr_ctl_r.step == '0)
+      && pe_ctl[0].fp == (arr_ctl_r.valid && arr_ctl_r.fmt inside {FMT_E4M3, FMT_E5M2}));
+
+  a_idle_valid_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_pe_ctl.valid |=> pe_ctl == '0 && arr_ctl_r == '0);
+
+  a_no_store_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arr_ctl_r.valid |-> !arr_ctl_r.store);
+
+  a_ctl_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !arr_ctl_r.valid |-> arr_ctl_r == '0);
+
+  // The operand registers hold the last step's operands until the next step loads them.
+  for (genvar row = 0; row < ROWS; row++) begin : g_a_check
+    a_a_opnd_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pe_ctl[row].valid |-> a_opnd[row] == $past(
+        i_a_opnd[row]
+    ));
+  end
+
+  for (genvar col = 0; col < COLS; col++) begin : g_b_check
+    a_b_opnd_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pe_ctl[0].valid |-> b_opnd[col] == $past(
+        i_b_opnd[col]
+    ));
+  end
 
   a_steps_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_arr_ctl.valid && i_arr_ctl.step != step_t'(STEPS - 1) |=>
-      i_arr_ctl.valid && i_arr_ctl.step == $past(
-      i_arr_ctl.step
+      arr_ctl_r.valid && arr_ctl_r.step != step_t'(STEPS - 1) |=>
+      arr_ctl_r.valid && arr_ctl_r.step == $past(
+      arr_ctl_r.step
   ) + step_t'(1));
 
   a_op_fields_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_arr_ctl.valid && i_arr_ctl.step != '0 |->
+      arr_ctl_r.valid && arr_ctl_r.step != '0 |->
       $past(
-      i_arr_ctl.valid
-  ) && i_arr_ctl.fmt == $past(
-      i_arr_ctl.fmt
-  ) && i_arr_ctl.chain_start == $past(
-      i_arr_ctl.chain_start
+      arr_ctl_r.valid
+  ) && arr_ctl_r.fmt == $past(
+      arr_ctl_r.fmt
+  ) && arr_ctl_r.chain_start == $past(
+      arr_ctl_r.chain_start
   ));
 
   // Drain beats of every pair and column
@@ -154,14 +254,14 @@ module mxu_arr
   // A chain continues only straight behind an INT op of the same format.
   a_chain_back_to_back :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_arr_ctl.valid && i_arr_ctl.step == '0 && !i_arr_ctl.chain_start |->
+      arr_ctl_r.valid && arr_ctl_r.step == '0 && !arr_ctl_r.chain_start |->
       $past(
-      i_arr_ctl.valid
+      arr_ctl_r.valid
   ) && $past(
-      i_arr_ctl.step
+      arr_ctl_r.step
   ) == step_t'(STEPS - 1) && $past(
-      i_arr_ctl.fmt
-  ) == i_arr_ctl.fmt && i_arr_ctl.fmt inside {FMT_INT8, FMT_INT4});
+      arr_ctl_r.fmt
+  ) == arr_ctl_r.fmt && arr_ctl_r.fmt inside {FMT_INT8, FMT_INT4});
 `endif
 
 endmodule

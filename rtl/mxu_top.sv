@@ -43,7 +43,6 @@ module mxu_top
   // UNIT WIRES
   arr_ctl_t seq_arr_ctl;
   arr_ctl_t trf_arr_ctl;
-  arr_ctl_t unpk_arr_ctl;
   drain_t seq_drain;
   drain_t seq_drain_next;
   czero_t seq_czero;
@@ -71,7 +70,8 @@ module mxu_top
   logic [ROWS-1:0][SLICE_BITS-1:0] trf_b_slice;
   mxu_dp_pkg::a_opnd_t [ROWS-1:0] unpk_a_opnd;
   mxu_dp_pkg::b_opnd_t [COLS-1:0] unpk_b_opnd;
-  mxu_dp_pkg::pe_ctl_t [ROWS-1:0] unpk_pe_ctl;
+  mxu_dp_pkg::pe_ctl_t unpk_pe_ctl;
+  arr_ctl_t arr_arr_ctl;
   pe_out_t [ROWS/2-1:0][COLS-1:0] arr_drain_bus;
 
   // SEQUENCER
@@ -128,12 +128,9 @@ module mxu_top
       .COLS (COLS),
       .LANES(LANES)
   ) u_unpk (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
       .i_arr_ctl(trf_arr_ctl),
       .i_a_slice(trf_a_slice),
       .i_b_slice(trf_b_slice),
-      .o_arr_ctl(unpk_arr_ctl),
       .o_pe_ctl (unpk_pe_ctl),
       .o_a_opnd (unpk_a_opnd),
       .o_b_opnd (unpk_b_opnd)
@@ -145,14 +142,15 @@ module mxu_top
       .COLS (COLS),
       .LANES(LANES)
   ) u_arr (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
       .i_gate_en  (csr_gate_en),
       .i_drain    (seq_drain),
-      .i_arr_ctl  (unpk_arr_ctl),
+      .i_arr_ctl  (trf_arr_ctl),
       .i_pe_ctl   (unpk_pe_ctl),
       .i_a_opnd   (unpk_a_opnd),
       .i_b_opnd   (unpk_b_opnd),
+      .o_arr_ctl  (arr_arr_ctl),
       .o_drain_bus(arr_drain_bus)
   );
 
@@ -163,7 +161,7 @@ module mxu_top
   ) u_res (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_arr_ctl     (unpk_arr_ctl),
+      .i_arr_ctl     (arr_arr_ctl),
       .i_drain_next  (seq_drain_next),
       .i_drain_bus   (arr_drain_bus),
       .i_czero       (seq_czero),
@@ -231,6 +229,10 @@ module mxu_top
   a_result_has_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_result_valid && !seq_result_csr |-> res_crow_rd_data.valid && !res_crow_rd_data.store);
+
+  // An idle block leaves the array with no step, so every accumulator holds.
+  a_idle_array_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> !arr_arr_ctl.valid);
 
   a_issue_not_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_uop_ready && !o_mem_req_valid);

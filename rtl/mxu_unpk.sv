@@ -1,4 +1,4 @@
-// Operand decode and broadcast registers for the dot-product array.
+// Operand decode for the dot-product array, combinational in the cycle after the tile read.
 module mxu_unpk
   import mxu_pkg::*;
   import mxu_dp_pkg::*;
@@ -10,17 +10,16 @@ module mxu_unpk
     parameter int LANES = mxu_pkg::LANES
 ) (
     /* verilator lint_on VARHIDDEN */
-    input logic i_clk,
-    input logic i_rst_n,
-
+    // Only the step, format, signedness and chain fields are read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input arr_ctl_t                         i_arr_ctl,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic     [ROWS-1:0][LANES*8-1:0] i_a_slice,
     input logic     [ROWS-1:0][LANES*8-1:0] i_b_slice,
 
-    output arr_ctl_t            o_arr_ctl,
-    output pe_ctl_t  [ROWS-1:0] o_pe_ctl,
-    output a_opnd_t  [ROWS-1:0] o_a_opnd,
-    output b_opnd_t  [COLS-1:0] o_b_opnd
+    output pe_ctl_t            o_pe_ctl,  // step controls of the next array step
+    output a_opnd_t [ROWS-1:0] o_a_opnd,
+    output b_opnd_t [COLS-1:0] o_b_opnd
 );
 
   typedef struct packed {
@@ -149,111 +148,52 @@ module mxu_unpk
 
   // DECODE
   logic array_step;
-  a_opnd_t [ROWS-1:0] a_opnd_nxt;
-  b_opnd_t [COLS-1:0] b_opnd_nxt;
-  a_opnd_t [ROWS-1:0] a_opnd_r;
-  b_opnd_t [COLS-1:0] b_opnd_r;
-  arr_ctl_t arr_ctl_r;
 
   // Store slices belong to the store buffer, so they never reach the array.
   assign array_step = i_arr_ctl.valid && !i_arr_ctl.store;
 
   always_comb begin
-    a_opnd_nxt = '0;
-    b_opnd_nxt = '0;
+    o_a_opnd = '0;
+    o_b_opnd = '0;
     for (int row = 0; row < ROWS; row++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        a_opnd_nxt[row][lane] =
-            a_lane(i_a_slice[row][8*lane+:8], i_arr_ctl.fmt, i_arr_ctl.a_signed);
+        o_a_opnd[row][lane] = a_lane(i_a_slice[row][8*lane+:8], i_arr_ctl.fmt, i_arr_ctl.a_signed);
       end
     end
     for (int col = 0; col < COLS; col++) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        b_opnd_nxt[col][lane] =
-            b_lane(i_b_slice[col][8*lane+:8], i_arr_ctl.fmt, i_arr_ctl.b_signed);
+        o_b_opnd[col][lane] = b_lane(i_b_slice[col][8*lane+:8], i_arr_ctl.fmt, i_arr_ctl.b_signed);
       end
     end
   end
 
-  // BROADCAST REGISTERS
-  always_ff @(posedge i_clk) begin
-    if (array_step) begin
-      a_opnd_r <= a_opnd_nxt;
-      b_opnd_r <= b_opnd_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      arr_ctl_r <= '0;
-    end else begin
-      arr_ctl_r <= array_step ? i_arr_ctl : '0;
-    end
-  end
-
-  // PE STEP CONTROL
-  // Each row of PEs takes its step control from a flop of its own, because one flop
-  // into all 256 PEs misses the cycle. The copies are equal, so every one is marked
-  // keep to stop synthesis from merging them back into a single flop.
-  pe_ctl_t pe_ctl_nxt;
-
-  assign pe_ctl_nxt.valid = array_step;
-  assign pe_ctl_nxt.load  = array_step && i_arr_ctl.chain_start && i_arr_ctl.step == '0;
-  assign pe_ctl_nxt.fp    = array_step && i_arr_ctl.fmt inside {FMT_E4M3, FMT_E5M2};
-
-  for (genvar row = 0; row < ROWS; row++) begin : g_pe_ctl
-    pe_ctl_t pe_ctl_r;
-
-    (* keep *)
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        pe_ctl_r <= '0;
-      end else begin
-        pe_ctl_r <= pe_ctl_nxt;
-      end
-    end
-
-    assign o_pe_ctl[row] = pe_ctl_r;
-  end
-
-  assign o_arr_ctl = arr_ctl_r;
-  assign o_a_opnd  = a_opnd_r;
-  assign o_b_opnd  = b_opnd_r;
+  // STEP CONTROL
+  assign o_pe_ctl.valid = array_step;
+  assign o_pe_ctl.load  = array_step && i_arr_ctl.chain_start && i_arr_ctl.step == '0;
+  assign o_pe_ctl.fp    = array_step && i_arr_ctl.fmt inside {FMT_E4M3, FMT_E5M2};
 
   // ASSERTIONS
+  // The unit has no clock, so its checks are immediate and apply to array steps only.
 `ifndef SYNTHESIS
   if (COLS > ROWS) begin : g_cols_check
     $error("mxu_unpk: B tile has ROWS rows, so COLS must not exceed ROWS");
   end
 
-  a_no_store_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_arr_ctl.valid |-> !o_arr_ctl.store);
+  always_comb begin
+    if (array_step) begin
+      for (int col = 0; col < COLS; col++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          a_digit_onehot :
+          assert (!(o_b_opnd[col][lane].digit_lo[0].one && o_b_opnd[col][lane].digit_lo[0].two) &&
+                  !(o_b_opnd[col][lane].digit_lo[1].one && o_b_opnd[col][lane].digit_lo[1].two) &&
+                  !(o_b_opnd[col][lane].digit_hi[0].one && o_b_opnd[col][lane].digit_hi[0].two) &&
+                  !(o_b_opnd[col][lane].digit_hi[1].one && o_b_opnd[col][lane].digit_hi[1].two));
 
-  for (genvar row = 0; row < ROWS; row++) begin : g_pe_ctl_check
-    a_pe_ctl_decode :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_pe_ctl[row].valid == o_arr_ctl.valid
-        && o_pe_ctl[row].load == (o_arr_ctl.valid && o_arr_ctl.chain_start && o_arr_ctl.step == '0)
-        && o_pe_ctl[row].fp == (o_arr_ctl.valid && o_arr_ctl.fmt inside {FMT_E4M3, FMT_E5M2}));
-  end
-
-  a_ctl_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_arr_ctl.valid |-> o_arr_ctl == '0);
-
-  for (genvar col = 0; col < COLS; col++) begin : g_col_check
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
-      a_digit_onehot :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          o_arr_ctl.valid |->
-          !(o_b_opnd[col][lane].digit_lo[0].one && o_b_opnd[col][lane].digit_lo[0].two) &&
-          !(o_b_opnd[col][lane].digit_lo[1].one && o_b_opnd[col][lane].digit_lo[1].two) &&
-          !(o_b_opnd[col][lane].digit_hi[0].one && o_b_opnd[col][lane].digit_hi[0].two) &&
-          !(o_b_opnd[col][lane].digit_hi[1].one && o_b_opnd[col][lane].digit_hi[1].two));
-
-      a_msb_unsigned_only :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          o_arr_ctl.valid && (o_b_opnd[col][lane].msb_lo || o_b_opnd[col][lane].msb_hi) |->
-          !o_arr_ctl.b_signed && o_arr_ctl.fmt inside {FMT_INT8, FMT_INT4});
+          a_msb_unsigned_only :
+          assert (!(o_b_opnd[col][lane].msb_lo || o_b_opnd[col][lane].msb_hi) ||
+                  (!i_arr_ctl.b_signed && i_arr_ctl.fmt inside {FMT_INT8, FMT_INT4}));
+        end
+      end
     end
   end
 `endif
