@@ -50,10 +50,11 @@ module tb_arr #(
 
   beat_t beat;
   drain_t drain;
-  arr_ctl_t unpk_ctl;
-  pe_ctl_t [ROWS-1:0] pe_ctl;
+  pe_ctl_t pe_ctl;
   a_opnd_t [ROWS-1:0] a_opnd;
   b_opnd_t [COLS-1:0] b_opnd;
+  arr_ctl_t op_gated;
+  arr_ctl_t op_free;
   pe_out_t [ROWS/2-1:0][COLS-1:0] bus_gated;
   pe_out_t [ROWS/2-1:0][COLS-1:0] bus_free;
 
@@ -63,12 +64,9 @@ module tb_arr #(
       .COLS (COLS),
       .LANES(LANES)
   ) u_unpk (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
       .i_arr_ctl(beat.ctl),
       .i_a_slice(beat.a_slice),
       .i_b_slice(beat.b_slice),
-      .o_arr_ctl(unpk_ctl),
       .o_pe_ctl (pe_ctl),
       .o_a_opnd (a_opnd),
       .o_b_opnd (b_opnd)
@@ -83,10 +81,11 @@ module tb_arr #(
       .i_rst_n    (rst_n),
       .i_gate_en  (1'b1),
       .i_drain    (drain),
-      .i_arr_ctl  (unpk_ctl),
+      .i_arr_ctl  (beat.ctl),
       .i_pe_ctl   (pe_ctl),
       .i_a_opnd   (a_opnd),
       .i_b_opnd   (b_opnd),
+      .o_arr_ctl  (op_gated),
       .o_drain_bus(bus_gated)
   );
 
@@ -99,10 +98,11 @@ module tb_arr #(
       .i_rst_n    (rst_n),
       .i_gate_en  (1'b0),
       .i_drain    (drain),
-      .i_arr_ctl  (unpk_ctl),
+      .i_arr_ctl  (beat.ctl),
       .i_pe_ctl   (pe_ctl),
       .i_a_opnd   (a_opnd),
       .i_b_opnd   (b_opnd),
+      .o_arr_ctl  (op_free),
       .o_drain_bus(bus_free)
   );
 
@@ -110,11 +110,23 @@ module tb_arr #(
   // because only the drain buses leave the array and a chained op never drains.
   pe_out_t gated_cell[ROWS][COLS];
   pe_out_t free_cell [ROWS][COLS];
+  pe_ctl_t gated_step[ROWS][COLS];  // step controls at the cell ports
+  pe_ctl_t free_step [ROWS][COLS];
 
   for (genvar row = 0; row < ROWS; row++) begin : g_copy_row
     for (genvar col = 0; col < COLS; col++) begin : g_copy_col
       assign gated_cell[row][col] = u_arr_gated.g_row[row].g_col[col].u_pe.o_pe;
       assign free_cell[row][col]  = u_arr_free.g_row[row].g_col[col].u_pe.o_pe;
+      assign gated_step[row][col] = {
+        u_arr_gated.g_row[row].g_col[col].u_pe.i_valid,
+        u_arr_gated.g_row[row].g_col[col].u_pe.i_load,
+        u_arr_gated.g_row[row].g_col[col].u_pe.i_fp
+      };
+      assign free_step[row][col] = {
+        u_arr_free.g_row[row].g_col[col].u_pe.i_valid,
+        u_arr_free.g_row[row].g_col[col].u_pe.i_load,
+        u_arr_free.g_row[row].g_col[col].u_pe.i_fp
+      };
     end
   end
 
@@ -157,6 +169,7 @@ module tb_arr #(
   // Kept in a class, whose methods are compiled once rather than expanded at every call.
   class arr_stimulus;
     beat_t script[$];
+    bit in_reset[$];  // reset driven with the beat of the same index
     arr_check checks[$];
     win_t acc_model[ROWS][COLS];
     fp_side_t side_model[ROWS][COLS];
@@ -167,6 +180,7 @@ module tb_arr #(
     int store_slots;
     int zero_first_ops;
     int zero_step_ops;
+    int reset_cycles;
     int start_cycle;
 
     function new(int first_cycle);
@@ -320,7 +334,7 @@ module tb_arr #(
           next.a_slice[row] = a_tile[row][SLICE_BITS*step+:SLICE_BITS];
           next.b_slice[row] = b_tile[row][SLICE_BITS*step+:SLICE_BITS];
         end
-        script.push_back(next);
+        push(next, 1'b0);
       end
 
       // A chained op takes over the pair in the drain cycle of the op ahead of it.
@@ -384,6 +398,11 @@ module tb_arr #(
       op_count++;
     endtask
 
+    function automatic void push(beat_t next, bit reset_on);
+      script.push_back(next);
+      in_reset.push_back(reset_on);
+    endfunction
+
     // Random bits for every field of a beat, 33 words for the full-size one
     function automatic beat_t random_beat();
       return beat_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
@@ -398,7 +417,7 @@ module tb_arr #(
       for (int i = 0; i < cycles; i++) begin
         idle = random_beat();
         idle.ctl = '0;
-        script.push_back(idle);
+        push(idle, 1'b0);
       end
       prev_int = 1'b0;
     endtask
@@ -412,9 +431,26 @@ module tb_arr #(
         store.ctl.store = 1'b1;
         store.ctl.step = step_t'(step);
         store.ctl.chain_start = 1'b1;
-        script.push_back(store);
+        push(store, 1'b0);
       end
       store_slots++;
+      prev_int = 1'b0;
+    endtask
+
+    // Reset of an idle array while the tile file presents array steps. The first step sets
+    // valid, load and fp, so a step control that missed the reset would show.
+    task automatic add_reset(int cycles);
+      beat_t step;
+      for (int i = 0; i < cycles; i++) begin
+        step = random_beat();
+        step.ctl.valid = 1'b1;
+        step.ctl.store = 1'b0;
+        step.ctl.step = step_t'(i);
+        step.ctl.fmt = (i == 0) ? FMT_E4M3 : random_fmt();
+        step.ctl.chain_start = 1'b1;
+        push(step, 1'b1);
+      end
+      reset_cycles += cycles;
       prev_int = 1'b0;
     endtask
 
@@ -452,6 +488,9 @@ module tb_arr #(
       add_op(FMT_E5M2, 1'b1, 1'b1, 1'b1, DATA_NEG_ZERO, DATA_NEG_ZERO);
       add_idle(3);
 
+      // directed: a one-cycle reset, and the next op in the first cycle after it
+      add_reset(1);
+
       // directed: back-to-back drains in every format, each op reloading the drain registers
       for (int f = 0; f < FORMATS; f++) begin
         for (int op = 0; op < 3; op++) begin
@@ -470,6 +509,7 @@ module tb_arr #(
       add_op(FMT_INT8, 1'b1, 1'b1, 1'b0, DATA_RANDOM, DATA_RANDOM);
       add_op(FMT_INT8, 1'b0, 1'b0, 1'b1, DATA_ZERO_FIRST, DATA_RANDOM);
       add_idle(3);
+      add_reset(3);
 
       // random mix
       for (int i = 0; i < N_RANDOM_OPS; i++) begin
@@ -541,6 +581,12 @@ module tb_arr #(
   int odd_beats;
   int held_copies;  // beat 1 while the odd cells already hold the next op
   int reloads[FORMATS];  // drains one op after the last that give the copy a new value
+  arr_check last_check;  // the op the accumulators hold, none after a reset
+  int idle_checks;
+  int idle_after_op;  // idle checks in the cycle after the last step of an op
+  int reset_checks;
+  beat_t last_beat;  // the beat and reset that the registers took at the last edge
+  bit last_reset;
 
   // CHECKS
   // The loops over cells and pairs are kept as loops in the C++. Unrolled at full size into
@@ -676,6 +722,63 @@ module tb_arr #(
     odd_beats++;
   endtask
 
+  // Every cell and the op register against the beat and reset of the cycle before.
+  task automatic check_controls(beat_t last, bit last_reset);
+    bit       array_step;
+    pe_ctl_t  want;
+    arr_ctl_t want_op;
+    array_step = !last_reset && last.ctl.valid && !last.ctl.store;
+    want.valid = array_step;
+    want.load = array_step && last.ctl.chain_start && last.ctl.step == '0;
+    want.fp = array_step && last.ctl.fmt inside {FMT_E4M3, FMT_E5M2};
+    want_op = array_step ? last.ctl : '0;
+    if (op_gated !== want_op || op_free !== want_op) begin
+      fail($sformatf("op register %h (gated) %h (free), expected %h", op_gated, op_free, want_op));
+    end
+    /*verilator unroll_disable*/
+    for (int row = 0; row < ROWS; row++) begin
+      /*verilator unroll_disable*/
+      for (int col = 0; col < COLS; col++) begin
+        if (gated_step[row][col] !== want || free_step[row][col] !== want) begin
+          fail($sformatf(
+               "PE(%0d,%0d) step control %b (gated) %b (free), expected %b",
+               row,
+               col,
+               gated_step[row][col],
+               free_step[row][col],
+               want
+               ));
+        end
+      end
+    end
+  endtask
+
+  // With no step the accumulators hold the result of the last op.
+  task automatic check_idle(arr_check check);
+    /*verilator unroll_disable*/
+    for (int row = 0; row < ROWS; row++) begin
+      /*verilator unroll_disable*/
+      for (int col = 0; col < COLS; col++) begin
+        win_t pair;
+        pair = win_t'(gated_cell[row][col].sum + gated_cell[row][col].carry);
+        if (!same_result(check.fmt, pair, check.acc[row][col]) ||
+            (check.fmt inside {FMT_E4M3, FMT_E5M2} &&
+             gated_cell[row][col].side !== check.side[row][col])) begin
+          fail($sformatf(
+               "idle PE(%0d,%0d) moved from op %0d %s, holds %h expected %h",
+               row,
+               col,
+               check.op,
+               check.fmt.name(),
+               pair,
+               check.acc[row][col]
+               ));
+        end
+      end
+    end
+    idle_checks++;
+  endtask
+
   // Gating must never change what the array holds or drives, in any cycle.
   function automatic bit outputs_differ(pe_out_t gated, pe_out_t free);
     return win_t'(gated.sum + gated.carry) !== win_t'(free.sum + free.carry) ||
@@ -715,19 +818,30 @@ module tb_arr #(
     stim = new(cycle);
     stim.build_script();
     checks = stim.checks;
+    last_beat = '0;
+    last_reset = 1'b0;
 
     // The drain of an op is driven in its t+18, the cycle of its check.
     foreach (stim.script[i]) begin
+      bit op_ended;
       if (cycle != stim.start_cycle + i) fail("script out of step");
+      check_controls(last_beat, last_reset);
+      if (last_reset) begin
+        reset_checks++;
+        last_check = null;
+      end
       drain = '0;
       if (odd_check != null) begin
         check_odd_beat(odd_check);
         odd_check = null;
       end
+      op_ended = 1'b0;
       if (checks.size() > 0 && checks[0].cycle == cycle) begin
         arr_check check;
         check = checks.pop_front();
         check_slot(check);
+        last_check = check;
+        op_ended = 1'b1;
         if (check.drain) begin
           check_even_beat(check);
           drain.valid = 1'b1;
@@ -736,8 +850,15 @@ module tb_arr #(
           odd_check = check;
         end
       end
+      if (last_check != null && !(last_beat.ctl.valid && !last_beat.ctl.store)) begin
+        check_idle(last_check);
+        if (op_ended) idle_after_op++;
+      end
       if (checks_done > 0) check_gating();
       beat = stim.script[i];
+      rst_n = !stim.in_reset[i];
+      last_beat = beat;
+      last_reset = stim.in_reset[i];
       @(negedge clk);
     end
 
@@ -751,6 +872,14 @@ module tb_arr #(
            stim.store_slots,
            stim.zero_first_ops,
            stim.zero_step_ops
+           ));
+    end
+    if (reset_checks != stim.reset_cycles || reset_checks == 0 || idle_after_op == 0) begin
+      fail($sformatf(
+           "coverage: %0d of %0d reset cycles checked, %0d idle checks after an op",
+           reset_checks,
+           stim.reset_cycles,
+           idle_after_op
            ));
     end
     if (drains != stim.op_count - stim.chained_ops || odd_beats != drains ||
@@ -773,6 +902,8 @@ module tb_arr #(
     $display("%0d drains, %0d held copies, reloads INT8 %0d INT4 %0d E4M3 %0d E5M2 %0d", drains,
              held_copies, reloads[FMT_INT8], reloads[FMT_INT4], reloads[FMT_E4M3],
              reloads[FMT_E5M2]);
+    $display("%0d idle cycles checked, %0d of them after an op, %0d reset cycles", idle_checks,
+             idle_after_op, reset_checks);
     $display("RESULT: PASS tb_arr");
     $finish;
   end

@@ -27,10 +27,12 @@ module tb_fpal;
   int cycle;
 
   beat_t beat;
-  arr_ctl_t unpk_ctl;
-  pe_ctl_t [0:0] pe_ctl;
+  pe_ctl_t pe_ctl;
   a_opnd_t [0:0] a_opnd;
   b_opnd_t [0:0] b_opnd;
+  pe_ctl_t pe_ctl_r;
+  a_opnd_t a_opnd_r;
+  b_opnd_t b_opnd_r;
   pe_out_t pe;
 
   // DESIGN
@@ -39,16 +41,27 @@ module tb_fpal;
       .COLS (1),
       .LANES(LANES)
   ) u_unpk (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
       .i_arr_ctl(beat.ctl),
       .i_a_slice(beat.a_slice),
       .i_b_slice(beat.b_slice),
-      .o_arr_ctl(unpk_ctl),
       .o_pe_ctl (pe_ctl),
       .o_a_opnd (a_opnd),
       .o_b_opnd (b_opnd)
   );
+
+  // Stand-in for the step control and operand registers of mxu_arr, which has no 1x1 build
+  // because it drains row pairs.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pe_ctl_r <= '0;
+    end else begin
+      pe_ctl_r <= pe_ctl;
+    end
+    if (pe_ctl.valid) begin
+      a_opnd_r <= a_opnd[0];
+      b_opnd_r <= b_opnd[0];
+    end
+  end
 
   mxu_pe #(
       .LANES(LANES)
@@ -56,11 +69,11 @@ module tb_fpal;
       .i_clk    (clk),
       .i_rst_n  (rst_n),
       .i_gate_en(1'b1),
-      .i_valid  (pe_ctl[0].valid),
-      .i_load   (pe_ctl[0].load),
-      .i_fp     (pe_ctl[0].fp),
-      .i_a      (a_opnd[0]),
-      .i_b      (b_opnd[0]),
+      .i_valid  (pe_ctl_r.valid),
+      .i_load   (pe_ctl_r.load),
+      .i_fp     (pe_ctl_r.fp),
+      .i_a      (a_opnd_r),
+      .i_b      (b_opnd_r),
       .o_pe     (pe)
   );
 
