@@ -35,13 +35,19 @@ for dir in dv/unit/*/; do
   done
   [[ -f rtl/mxu_$part.f ]] && lists+=" -f rtl/mxu_$part.f"
   bench=${dir}tb_$unit.sv
+  sized=0
+  grep -qs 'parameter int ROWS' "$bench" && sized=1
   # UNIT_SIZE builds every bench that takes the array size at ROWS = COLS = UNIT_SIZE.
-  if [[ -n ${UNIT_SIZE:-} ]] && grep -qs 'parameter int ROWS' "$bench"; then
-    lists+=" -GROWS=$UNIT_SIZE -GCOLS=$UNIT_SIZE"
-  fi
+  size=
+  ((sized)) && size=${UNIT_SIZE:+ -GROWS=$UNIT_SIZE -GCOLS=$UNIT_SIZE}
   grep -qs "$bench" "${dir}tb.f" && bench=
-  echo "unit_$unit tb_$unit $lists -f ${dir}tb.f $bench" >>"$out/builds.txt"
+  echo "unit_$unit tb_$unit $lists$size -f ${dir}tb.f $bench" >>"$out/builds.txt"
   echo "tb_$unit unit_$unit 1" >>"$out/runs.txt"
+  # Such a bench also runs at 2x2, the smallest array with a row pair.
+  if ((sized)); then
+    echo "unit_${unit}_2 tb_$unit $lists -GROWS=2 -GCOLS=2 -f ${dir}tb.f $bench" >>"$out/builds.txt"
+    echo "tb_${unit}_2 unit_${unit}_2 1" >>"$out/runs.txt"
+  fi
 done
 
 if [[ -f dv/tb/tb_top.sv ]]; then
