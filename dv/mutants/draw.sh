@@ -6,8 +6,10 @@ operators=dv/mutants/operators.txt
 top_test=${1:-}
 
 # QUOTAS
-# Rows per unit and class, 15 control and 15 datapath. In trf and res a line counts
-# as control when it names a control signal.
+# Rows per unit and class. The first draw took 15 control and 15 datapath rows. In trf
+# and res a line counts as control when it names a control signal. A unit with no file
+# list is one file (arr), whose rows come on top of those of the unit that holds it, so
+# its quota only adds rows.
 quotas="seq control 6
 ldst control 5
 csr control 2
@@ -15,7 +17,9 @@ trf control 1
 res control 1
 dp datapath 10
 res datapath 4
-trf datapath 1"
+trf datapath 1
+arr control 2
+arr datapath 1"
 control_words='valid|ready|busy|state|count|ptr|addr|_en\b|enable|step|drain|zero|sel|tag|start|last|chain|wr_|rd_'
 
 [[ -f $table ]] || printf 'id\tfile\tline\told\tnew\ttest\n' >"$table"
@@ -99,7 +103,8 @@ drawn() {
 next_id=$(($(tail -n +2 "$table" | cut -f 1 | tr -d m | sort -n | tail -n 1 | sed 's/^0*//') + 1))
 
 while read -r unit class want; do
-  mapfile -t files < <(grep -v '_pkg\.sv$' "rtl/mxu_$unit.f")
+  files=("rtl/mxu_$unit.sv")
+  [[ -f rtl/mxu_$unit.f ]] && mapfile -t files < <(grep -v '_pkg\.sv$' "rtl/mxu_$unit.f")
   ready=1
   for file in "${files[@]}"; do
     [[ -f $file && -n $(catching_test "$file") ]] || ready=0
