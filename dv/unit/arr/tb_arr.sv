@@ -132,11 +132,15 @@ module tb_arr #(
 
   pe_out_t gated_bus[PAIRS][COLS];
   pe_out_t free_bus [PAIRS][COLS];
+  pe_out_t gated_odd[PAIRS][COLS];  // drain registers
+  pe_out_t free_odd [PAIRS][COLS];
 
   for (genvar pair = 0; pair < PAIRS; pair++) begin : g_copy_pair
     for (genvar col = 0; col < COLS; col++) begin : g_copy_col
       assign gated_bus[pair][col] = bus_gated[pair][col];
       assign free_bus[pair][col]  = bus_free[pair][col];
+      assign gated_odd[pair][col] = u_arr_gated.g_pair[pair].g_col[col].odd_r;
+      assign free_odd[pair][col]  = u_arr_free.g_pair[pair].g_col[col].odd_r;
     end
   end
 
@@ -582,6 +586,8 @@ module tb_arr #(
   int held_copies;  // beat 1 while the odd cells already hold the next op
   int reloads[FORMATS];  // drains one op after the last that give the copy a new value
   arr_check last_check;  // the op the accumulators hold, none after a reset
+  arr_check copy_check;  // the op the drain registers hold, none after a reset
+  int copy_checks;
   int idle_checks;
   int idle_after_op;  // idle checks in the cycle after the last step of an op
   int reset_checks;
@@ -760,10 +766,13 @@ module tb_arr #(
       /*verilator unroll_disable*/
       for (int col = 0; col < COLS; col++) begin
         win_t pair;
+        bit   held;
         pair = win_t'(gated_cell[row][col].sum + gated_cell[row][col].carry);
-        if (!same_result(check.fmt, pair, check.acc[row][col]) ||
-            (check.fmt inside {FMT_E4M3, FMT_E5M2} &&
-             gated_cell[row][col].side !== check.side[row][col])) begin
+        held = same_result(check.fmt, pair, check.acc[row][col]);
+        if (check.fmt inside {FMT_E4M3, FMT_E5M2}) begin
+          held = held && gated_cell[row][col].side === check.side[row][col];
+        end
+        if (!held) begin
           fail($sformatf(
                "idle PE(%0d,%0d) moved from op %0d %s, holds %h expected %h",
                row,
@@ -777,6 +786,57 @@ module tb_arr #(
       end
     end
     idle_checks++;
+  endtask
+
+  // Outside beat 1 every bus carries its even row, in reset too.
+  task automatic check_even_rows();
+    /*verilator unroll_disable*/
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      /*verilator unroll_disable*/
+      for (int col = 0; col < COLS; col++) begin
+        if (gated_bus[pair][col] !== gated_cell[2*pair][col] ||
+            free_bus[pair][col] !== free_cell[2*pair][col]) begin
+          fail($sformatf("bus (%0d,%0d) is not row %0d outside beat 1", pair, col, 2 * pair));
+        end
+      end
+    end
+  endtask
+
+  // The drain registers load in beat 0 only, so they hold the odd rows of the last drain
+  // while the odd cells move on.
+  task automatic check_copies(arr_check check);
+    /*verilator unroll_disable*/
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      /*verilator unroll_disable*/
+      for (int col = 0; col < COLS; col++) begin
+        win_t gated_value;
+        win_t free_value;
+        win_t want;
+        bit   held;
+        gated_value = win_t'(gated_odd[pair][col].sum + gated_odd[pair][col].carry);
+        free_value = win_t'(free_odd[pair][col].sum + free_odd[pair][col].carry);
+        want = check.acc[2*pair+1][col];
+        held = same_result(check.fmt, gated_value, want) &&
+            same_result(check.fmt, free_value, want);
+        if (check.fmt inside {FMT_E4M3, FMT_E5M2}) begin
+          held = held && gated_odd[pair][col].side === check.side[2*pair+1][col] &&
+              free_odd[pair][col].side === check.side[2*pair+1][col];
+        end
+        if (!held) begin
+          fail($sformatf(
+               "drain register (%0d,%0d) holds %h (gated) %h (free), not row %0d of op %0d, %h",
+               pair,
+               col,
+               gated_value,
+               free_value,
+               2 * pair + 1,
+               check.op,
+               want
+               ));
+        end
+      end
+    end
+    copy_checks++;
   endtask
 
   // Gating must never change what the array holds or drives, in any cycle.
@@ -829,19 +889,24 @@ module tb_arr #(
       if (last_reset) begin
         reset_checks++;
         last_check = null;
+        copy_check = null;
       end
       drain = '0;
       if (odd_check != null) begin
         check_odd_beat(odd_check);
-        odd_check = null;
+        copy_check = odd_check;
+        odd_check  = null;
+      end else begin
+        check_even_rows();
       end
+      if (copy_check != null) check_copies(copy_check);
       op_ended = 1'b0;
       if (checks.size() > 0 && checks[0].cycle == cycle) begin
         arr_check check;
         check = checks.pop_front();
         check_slot(check);
         last_check = check;
-        op_ended = 1'b1;
+        op_ended   = 1'b1;
         if (check.drain) begin
           check_even_beat(check);
           drain.valid = 1'b1;
@@ -874,12 +939,14 @@ module tb_arr #(
            stim.zero_step_ops
            ));
     end
-    if (reset_checks != stim.reset_cycles || reset_checks == 0 || idle_after_op == 0) begin
+    if (reset_checks != stim.reset_cycles || reset_checks == 0 || idle_after_op == 0 ||
+        copy_checks == 0) begin
       fail($sformatf(
-           "coverage: %0d of %0d reset cycles checked, %0d idle checks after an op",
+           "coverage: %0d of %0d reset cycles, %0d idle checks after an op, %0d copy checks",
            reset_checks,
            stim.reset_cycles,
-           idle_after_op
+           idle_after_op,
+           copy_checks
            ));
     end
     if (drains != stim.op_count - stim.chained_ops || odd_beats != drains ||
@@ -904,6 +971,7 @@ module tb_arr #(
              reloads[FMT_E5M2]);
     $display("%0d idle cycles checked, %0d of them after an op, %0d reset cycles", idle_checks,
              idle_after_op, reset_checks);
+    $display("%0d cycles with the drain registers checked", copy_checks);
     $display("RESULT: PASS tb_arr");
     $finish;
   end
