@@ -9,7 +9,8 @@ top_test=${1:-}
 # Rows per unit and class. The first draw took 15 control and 15 datapath rows. In trf
 # and res a line counts as control when it names a control signal. A unit with no file
 # list is one file (arr), whose rows come on top of those of the unit that holds it, so
-# its quota only adds rows.
+# its quota only adds rows. A quota drops with each row that leaves the table, so that a
+# later draw does not take the line again (arr control was 2 until m33 failed to build).
 quotas="seq control 6
 ldst control 5
 csr control 2
@@ -18,7 +19,7 @@ res control 1
 dp datapath 10
 res datapath 4
 trf datapath 1
-arr control 2
+arr control 1
 arr datapath 1"
 control_words='valid|ready|busy|state|count|ptr|addr|_en\b|enable|step|drain|zero|sel|tag|start|last|chain|wr_|rd_'
 
