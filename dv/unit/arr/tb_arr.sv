@@ -130,6 +130,21 @@ module tb_arr #(
     end
   end
 
+  a_opnd_t gated_a[ROWS];  // operand registers
+  a_opnd_t free_a [ROWS];
+  b_opnd_t gated_b[COLS];
+  b_opnd_t free_b [COLS];
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_copy_a
+    assign gated_a[row] = u_arr_gated.g_a_reg[row].opnd_r;
+    assign free_a[row]  = u_arr_free.g_a_reg[row].opnd_r;
+  end
+
+  for (genvar col = 0; col < COLS; col++) begin : g_copy_b
+    assign gated_b[col] = u_arr_gated.g_b_reg[col].opnd_r;
+    assign free_b[col]  = u_arr_free.g_b_reg[col].opnd_r;
+  end
+
   pe_out_t gated_bus[PAIRS][COLS];
   pe_out_t free_bus [PAIRS][COLS];
   pe_out_t gated_odd[PAIRS][COLS];  // drain registers
@@ -588,6 +603,9 @@ module tb_arr #(
   arr_check last_check;  // the op the accumulators hold, none after a reset
   arr_check copy_check;  // the op the drain registers hold, none after a reset
   int copy_checks;
+  a_opnd_t last_a[2][ROWS];  // operand registers of both arrays in the cycle before
+  b_opnd_t last_b[2][COLS];
+  int operand_holds;
   int idle_checks;
   int idle_after_op;  // idle checks in the cycle after the last step of an op
   int reset_checks;
@@ -788,6 +806,27 @@ module tb_arr #(
     idle_checks++;
   endtask
 
+  // The operand registers take their clock only for a step, reset or not.
+  task automatic check_operands(bit hold);
+    /*verilator unroll_disable*/
+    for (int row = 0; row < ROWS; row++) begin
+      if (hold && (gated_a[row] !== last_a[0][row] || free_a[row] !== last_a[1][row])) begin
+        fail($sformatf("A operand register %0d changed with no step", row));
+      end
+      last_a[0][row] = gated_a[row];
+      last_a[1][row] = free_a[row];
+    end
+    /*verilator unroll_disable*/
+    for (int col = 0; col < COLS; col++) begin
+      if (hold && (gated_b[col] !== last_b[0][col] || free_b[col] !== last_b[1][col])) begin
+        fail($sformatf("B operand register %0d changed with no step", col));
+      end
+      last_b[0][col] = gated_b[col];
+      last_b[1][col] = free_b[col];
+    end
+    if (hold) operand_holds++;
+  endtask
+
   // Outside beat 1 every bus carries its even row, in reset too.
   task automatic check_even_rows();
     /*verilator unroll_disable*/
@@ -886,6 +925,7 @@ module tb_arr #(
       bit op_ended;
       if (cycle != stim.start_cycle + i) fail("script out of step");
       check_controls(last_beat, last_reset);
+      check_operands(i > 0 && !(last_beat.ctl.valid && !last_beat.ctl.store));
       if (last_reset) begin
         reset_checks++;
         last_check = null;
@@ -940,13 +980,14 @@ module tb_arr #(
            ));
     end
     if (reset_checks != stim.reset_cycles || reset_checks == 0 || idle_after_op == 0 ||
-        copy_checks == 0) begin
+        copy_checks == 0 || operand_holds == 0) begin
       fail($sformatf(
-           "coverage: %0d of %0d reset cycles, %0d idle checks after an op, %0d copy checks",
+           "coverage: %0d of %0d reset cycles, %0d idle after an op, %0d copy, %0d operand holds",
            reset_checks,
            stim.reset_cycles,
            idle_after_op,
-           copy_checks
+           copy_checks,
+           operand_holds
            ));
     end
     if (drains != stim.op_count - stim.chained_ops || odd_beats != drains ||
@@ -971,7 +1012,8 @@ module tb_arr #(
              reloads[FMT_E5M2]);
     $display("%0d idle cycles checked, %0d of them after an op, %0d reset cycles", idle_checks,
              idle_after_op, reset_checks);
-    $display("%0d cycles with the drain registers checked", copy_checks);
+    $display("%0d cycles with the drain registers checked, %0d with the operand registers held",
+             copy_checks, operand_holds);
     $display("RESULT: PASS tb_arr");
     $finish;
   end
