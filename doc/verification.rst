@@ -447,7 +447,9 @@ Unit testbenches
 ~~~~~~~~~~~~~~~~
 
 Each unit testbench runs once in ``make test`` and prints the same closing line as a top-level
-test.
+test. ``tb_arr`` and ``tb_res`` take the array size, so they run twice, at the size of the build
+(full size by default) and at 2x2 as ``tb_arr_2`` and ``tb_res_2``. The 2x2 array is the smallest
+with a row pair, and its result stage has one empty half.
 
 .. list-table::
    :header-rows: 1
@@ -468,7 +470,8 @@ test.
      - ``mxu_unpk`` and two ``mxu_arr``, one gated and one free-running
      - ``mxu_dp_model_pkg`` and each other
    * - ``tb_fpal``
-     - ``mxu_unpk`` and one ``mxu_pe``
+     - ``mxu_unpk`` and one ``mxu_pe``, with the step control and operand registers of
+       ``mxu_arr`` kept in the testbench
      - ``mxu_dp_model_pkg``, with special values, placement sweeps and random ops
    * - ``tb_res``
      - ``mxu_res``
@@ -504,6 +507,16 @@ The unit testbenches carry directed drain cases:
   every format with operands whose even and odd rows differ, so a beat that carried the wrong row
   would be seen, and drains followed at once by step 0 of a chained or a new op. It also runs a
   gated and a free-running array side by side and compares their cells and buses every cycle.
+- In every cycle ``tb_arr`` also checks the step controls at the ports of every cell and the op
+  at ``o_arr_ctl`` against the tile file beat of the cycle before. In a cycle with no step, every
+  accumulator must still hold the model result of the last op. Twice the array is reset while
+  idle, for one cycle and for three, with the tile file presenting steps that set valid, load and
+  fp, and the step controls and the op must be zero after every reset edge. The next op starts in
+  the first cycle after the reset. Outside beat 1 every bus must carry its even row, and the drain
+  registers must hold the model's odd rows of the last drain until the next one, while the odd
+  cells move on. The operand registers must not change after a clock edge with no step. These
+  last checks read the drain and operand registers inside ``mxu_arr``, because their clock gates
+  save power only and change nothing at the ports.
 - ``tb_res`` drives the bus as the array does, the even rows in t+18 and the odd rows in t+19.
   It runs two coded back-to-back drains into two tiles, whose words carry their tile, row and
   column so that a swapped row, pair or half changes the result, with a load row write to another
@@ -734,8 +747,9 @@ cycles. The sequencer never drives that, and ``a_drain_spacing`` in ``mxu_arr`` 
 assumes that ops step in order, as the sequencer drives them.
 
 The clock gate of the drain register only saves power. Beat 1 always follows the drain cycle, so a
-copy loaded in every cycle would put the same value on the bus, and no test or proof can tell the
-two apart.
+copy loaded in every cycle would put the same value on the bus, and no proof or check at the ports
+can tell the two apart. Only ``tb_arr`` sees the difference, because it reads the drain registers
+themselves.
 
 Every proved sequencer property also stands as a concurrent assertion in the RTL, so it is checked
 in ``tb_seq``, in the sequencer harness simulation and in every top-level test. The twins of the
@@ -901,6 +915,72 @@ invariants, so ``make formal`` uses it. The induction tasks run with
 order_bmc and slots_bmc (``abc bmc3``, depth 64, which covers two chained ops of 54 cycles) are
 kept in the same file and are not run by default.
 
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv``, a one-line fault, to its own copy
+of the tree and runs the row's unit testbench on that copy, built at a 4x4 array with the C++ at
+-O0. A row is killed when its test fails, and the test must first pass on an unchanged copy. A
+build error or a run past the wall-clock limit is no kill. At most two rows are waived, each with
+a reason and an equivalence proof that runs every time.
+
+``dv/mutants/draw.sh`` draws the rows. For each quota of a unit and a class it shuffles the
+eligible lines of the unit's files with a fixed seed and applies the first operator of
+``dv/mutants/operators.txt`` that changes the line. A row leaves the table only when it does not
+build or its line is gone, and a later draw only adds rows. A quota may also name one file with no
+file list of its own (``arr`` for ``rtl/mxu_arr.sv``), and its rows come on top of those of the
+unit that holds the file. When a row leaves the table, its quota drops by one, so that the line is
+not drawn again.
+
+When the step controls, the op register and the operand registers moved from ``mxu_unpk`` into
+``mxu_arr``, the old text of every row was still in the RTL, exactly once, so no row left the
+table. The rows on ``mxu_unpk`` kept their line numbers. The line numbers of rows in several other
+files are older than their files, and ``dv/mutants/run.sh`` places such a row at the nearest line
+with its old text. We then drew three rows on ``rtl/mxu_arr.sv`` (quotas ``arr control 2`` and
+``arr datapath 1``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Result
+   * - m32
+     - test enable of the drain register clock gate tied high, so the register loads every cycle
+     - survived the first run, killed once ``tb_arr`` checked the drain registers
+   * - m33
+     - the two inputs of the drain bus multiplexer swapped
+     - does not build, because the operator cut ``pe_out[2*pair][col]`` inside its index. The row
+       left the table, and the control quota of ``arr`` dropped to 1
+   * - m34
+     - beat flag reset to 1
+     - killed in ``tb_arr`` by the assertion ``a_beat1_after_drain``. With assertions off, a
+       planted copy fails the check of the even rows
+
+Note that no operator changes a line of the step control copies, the op register or the operand
+registers. Those lines are plain register transfers, reset values of ``'0`` and a multiplexer
+with ``'0`` on one side. The only line within reach is the test enable of the operand clock gates,
+and its text is the same as that of the drain register gate, so the draw took it once, at the
+drain gate. The moved registers are therefore covered by the ``tb_arr`` checks and the assertions
+of ``mxu_arr``, not by a mutant.
+
+After the move we ran the rows of ``tb_arr`` and ``tb_fpal`` and the new rows with
+``PARALLEL=2 MUTANT_SIZE=4 bash dv/mutants/run.sh build/mut`` and the row names:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Result
+   * - m16, m17, m19 to m25, m31 to m34
+     - 11 killed, m32 survived, m33 does not build
+   * - m16, m22, m24, m25, m31 to m34, with the drain register checks
+     - 7 killed, m33 does not build
+   * - m16, m22, m24, m25, m31, m32, m34, with the operand register check as well
+     - 7 killed
+
+The other rows were not run after the move.
+
 Running
 -------
 
@@ -908,7 +988,8 @@ Running
 
 - ``JOBS``, the builds and runs at once (every core by default)
 - ``TEST_TIMEOUT``, the limit of one run in seconds (300 by default)
-- ``UNIT_SIZE``, the array size (ROWS = COLS) of ``tb_arr`` and ``tb_res``, full size by default
+- ``UNIT_SIZE``, the array size (ROWS = COLS) of ``tb_arr`` and ``tb_res``, full size by default.
+  Their 2x2 runs ``tb_arr_2`` and ``tb_res_2`` are built whatever the setting
 - ``CXX_OPT``, the C++ optimization of every build (for example ``-O0``)
 
 The test list gives each test and its seed. A test is built and run from the repository root:
