@@ -55,8 +55,8 @@ module mxu_fv_arr
   typedef logic [WORD_W-1:0] word_t;
 
   // DESIGN
-  arr_ctl_t unpk_ctl;
-  pe_ctl_t [ROWS-1:0] pe_ctl;
+  arr_ctl_t arr_ctl;
+  pe_ctl_t pe_ctl;
   a_opnd_t [ROWS-1:0] a_opnd;
   b_opnd_t [COLS-1:0] b_opnd;
   drain_t drain;
@@ -68,12 +68,9 @@ module mxu_fv_arr
       .COLS (COLS),
       .LANES(LANES)
   ) u_unpk (
-      .i_clk    (clk),
-      .i_rst_n  (i_rst_n),
       .i_arr_ctl(i_arr_ctl),
       .i_a_slice(i_a_slice),
       .i_b_slice(i_b_slice),
-      .o_arr_ctl(unpk_ctl),
       .o_pe_ctl (pe_ctl),
       .o_a_opnd (a_opnd),
       .o_b_opnd (b_opnd)
@@ -88,10 +85,11 @@ module mxu_fv_arr
       .i_rst_n    (i_rst_n),
       .i_gate_en  (i_gate_en),
       .i_drain    (drain),
-      .i_arr_ctl  (unpk_ctl),
+      .i_arr_ctl  (i_arr_ctl),
       .i_pe_ctl   (pe_ctl),
       .i_a_opnd   (a_opnd),
       .i_b_opnd   (b_opnd),
+      .o_arr_ctl  (arr_ctl),
       .o_drain_bus(drain_bus)
   );
 
@@ -179,7 +177,7 @@ module mxu_fv_arr
   endfunction
 
   // SHADOW SUMS
-  // The harness keeps its own copy of the raw step beside the unpack registers.
+  // The harness keeps its own copy of the raw step beside the operand registers.
   typedef logic [WIN_W-1:0] window_t;
 
   logic step_in;
