@@ -13,8 +13,12 @@ drain0 prove
 drain1 prove
 drainfp0 fp prove
 drainfp1 fp prove
+operands stage prove
+controls stage prove
+idle stage prove
 cover
 drain_cover
+stage_cover
 
 [options]
 timeout 900
@@ -27,12 +31,15 @@ cover: mode cover
 cover: depth 80
 drain_cover: mode cover
 drain_cover: depth 80
+stage_cover: mode cover
+stage_cover: depth 20
 
 [engines]
 prove: smtbmc yices
 csa: smtbmc yices
 cover: smtbmc yices
 drain_cover: smtbmc yices
+stage_cover: smtbmc yices
 
 [script]
 read_verilog -formal mxu_fv_clock.v
@@ -52,6 +59,10 @@ drainfp0: read_slang -D FORMAL -D CHECK_FP -D DRAIN_COL=0 --top mxu_fv_arr -G RO
 drainfp1: read_slang -D FORMAL -D CHECK_FP -D DRAIN_COL=1 --top mxu_fv_arr -G ROWS=2 -G COLS=2 -G LANES=2 mxu_pkg.sv mxu_clkgate.sv mxu_dp_pkg.sv mxu_unpk.sv mxu_fpal.sv mxu_pe.sv mxu_arr.sv mxu_fv_arr.sv
 cover: read_slang -D FORMAL -D CHECK_COVER --top mxu_fv_arr -G ROWS=1 -G COLS=1 -G LANES=2 mxu_pkg.sv mxu_clkgate.sv mxu_dp_pkg.sv mxu_unpk.sv mxu_fpal.sv mxu_pe.sv mxu_arr.sv mxu_fv_arr.sv
 drain_cover: read_slang -D FORMAL -D CHECK_DRAIN_COVER --top mxu_fv_arr -G ROWS=2 -G COLS=2 -G LANES=2 mxu_pkg.sv mxu_clkgate.sv mxu_dp_pkg.sv mxu_unpk.sv mxu_fpal.sv mxu_pe.sv mxu_arr.sv mxu_fv_arr.sv
+operands: read_slang -D FORMAL -D CHECK_OPERANDS --top mxu_fv_arr -G ROWS=2 -G COLS=2 -G LANES=2 mxu_pkg.sv mxu_clkgate.sv mxu_dp_pkg.sv mxu_unpk.sv mxu_fpal.sv mxu_pe.sv mxu_arr.sv mxu_fv_arr.sv
+controls: read_slang -D FORMAL -D CHECK_CONTROLS --top mxu_fv_arr -G ROWS=2 -G COLS=2 -G LANES=2 mxu_pkg.sv mxu_clkgate.sv mxu_dp_pkg.sv mxu_unpk.sv mxu_fpal.sv mxu_pe.sv mxu_arr.sv mxu_fv_arr.sv
+idle: read_slang -D FORMAL -D CHECK_IDLE --top mxu_fv_arr -G ROWS=2 -G COLS=2 -G LANES=2 mxu_pkg.sv mxu_clkgate.sv mxu_dp_pkg.sv mxu_unpk.sv mxu_fpal.sv mxu_pe.sv mxu_arr.sv mxu_fv_arr.sv
+stage_cover: read_slang -D FORMAL -D CHECK_STAGE_COVER --top mxu_fv_arr -G ROWS=2 -G COLS=2 -G LANES=2 mxu_pkg.sv mxu_clkgate.sv mxu_dp_pkg.sv mxu_unpk.sv mxu_fpal.sv mxu_pe.sv mxu_arr.sv mxu_fv_arr.sv
 prep -top mxu_fv_arr
 # The placed rows become free inputs, bounded only by the lemmas that are assumed.
 csa: cutpoint w:u_arr.*.u_pe.placed

@@ -10,7 +10,7 @@ module mxu_fv_arr
     parameter int LANES = 2,
     /* verilator lint_on VARHIDDEN */
     localparam int SLICE_BITS = LANES * 8,
-    localparam int EVENTS = 12
+    localparam int EVENTS = 14
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -36,6 +36,8 @@ module mxu_fv_arr
   localparam int EV_DRAIN_FP = 9;
   localparam int EV_DRAIN_NEXT = 10;
   localparam int EV_DRAIN_REUSE = 11;
+  localparam int EV_IDLE_AFTER_LAST = 12;
+  localparam int EV_RESET_QUIET = 13;
 
   localparam int PAIRS = ROWS / 2;
 
@@ -382,6 +384,69 @@ module mxu_fv_arr
     end
   end
 
+  // OPERAND REGISTERS AND STEP CONTROLS
+  // A second decoder takes the raw slices that the harness held from the cycle before the
+  // step, so every cell is compared with the decode of its own row and column. The expected
+  // step controls come from the held op, not from this decoder.
+  /* verilator lint_off UNUSEDSIGNAL */
+  pe_ctl_t reference_ctl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  a_opnd_t [ROWS-1:0] reference_a;
+  b_opnd_t [COLS-1:0] reference_b;
+  pe_ctl_t step_ctl;
+  arr_ctl_t step_op;
+
+  mxu_unpk #(
+      .ROWS (ROWS),
+      .COLS (COLS),
+      .LANES(LANES)
+  ) u_reference (
+      .i_arr_ctl(ctl_r),
+      .i_a_slice(a_raw_r),
+      .i_b_slice(b_raw_r),
+      .o_pe_ctl (reference_ctl),
+      .o_a_opnd (reference_a),
+      .o_b_opnd (reference_b)
+  );
+
+  assign step_ctl.valid = step_r;
+  assign step_ctl.load  = load_r;
+  assign step_ctl.fp    = step_r && fp_r;
+  assign step_op        = step_r ? ctl_r : '0;
+
+  logic quiet_r;  // reset seen and no array step since
+
+  always_ff @(posedge clk) begin
+    if (!i_rst_n) begin
+      quiet_r <= 1'b1;
+    end else if (step_in) begin
+      quiet_r <= 1'b0;
+    end
+  end
+
+  logic [ROWS-1:0][COLS-1:0] operand_ok;
+  logic [ROWS-1:0][COLS-1:0] control_ok;
+  logic [ROWS-1:0][COLS-1:0] valid_low;
+  logic [ROWS-1:0][COLS-1:0] control_low;
+  logic op_ok;
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_stage_row
+    for (genvar col = 0; col < COLS; col++) begin : g_stage_col
+      pe_ctl_t cell_ctl;
+
+      assign cell_ctl.valid = u_arr.g_row[row].g_col[col].u_pe.i_valid;
+      assign cell_ctl.load = u_arr.g_row[row].g_col[col].u_pe.i_load;
+      assign cell_ctl.fp = u_arr.g_row[row].g_col[col].u_pe.i_fp;
+      assign operand_ok[row][col] = (u_arr.g_row[row].g_col[col].u_pe.i_a == reference_a[row]) &&
+          (u_arr.g_row[row].g_col[col].u_pe.i_b == reference_b[col]);
+      assign control_ok[row][col] = cell_ctl == step_ctl;
+      assign valid_low[row][col] = !cell_ctl.valid;
+      assign control_low[row][col] = cell_ctl == '0;
+    end
+  end
+
+  assign op_ok = arr_ctl == step_op;
+
   // EVENTS
   logic far_product;
 
@@ -412,6 +477,8 @@ module mxu_fv_arr
     o_event[EV_DRAIN_FP] = drain.valid && known_fp_r;
     o_event[EV_DRAIN_NEXT] = beat1_r && (odd_known_r || odd_known_fp_r) && (|odd_moved);
     o_event[EV_DRAIN_REUSE] = beat1_r && (odd_known_r || odd_known_fp_r) && copy_changed_r;
+    o_event[EV_IDLE_AFTER_LAST] = last_r && !step_r && (known_r || known_fp_r);
+    o_event[EV_RESET_QUIET] = i_rst_n && quiet_r;
   end
 
   // LANE LEMMA
@@ -621,6 +688,48 @@ module mxu_fv_arr
   end
 `endif
 
+`elsif CHECK_OPERANDS
+  // No lemma is assumed here. The decode itself is covered by the pair proofs.
+  always_comb begin
+    if (started_r && step_r) begin
+      f_operands_step : assert (&operand_ok);
+    end
+  end
+
+`elsif CHECK_CONTROLS
+  always_comb begin
+    if (started_r) begin
+      f_controls_step : assert ((&control_ok) && op_ok);
+    end
+    if (started_r && quiet_r) begin
+      f_controls_reset : assert ((&control_low) && (arr_ctl == '0));
+    end
+  end
+
+`elsif CHECK_IDLE
+  // The first cycle can run a step that the harness did not see, so the hold is checked
+  // from the second edge on.
+  logic settled_r;
+  logic idle_r;  // the last cycle ran no array step
+  pe_out_t [ROWS-1:0][COLS-1:0] pe_last_r;
+
+  initial settled_r = 1'b0;
+
+  always_ff @(posedge clk) begin
+    settled_r <= started_r;
+    idle_r    <= !step_r;
+    pe_last_r <= pe;
+  end
+
+  always_comb begin
+    if (started_r && !step_r) begin
+      f_idle_valid_low : assert ((&valid_low) && !arr_ctl.valid);
+    end
+    if (settled_r && idle_r) begin
+      f_idle_holds : assert (pe == pe_last_r);
+    end
+  end
+
 `else
   always_comb begin
     if (started_r && step_r) begin
@@ -652,6 +761,11 @@ module mxu_fv_arr
   cover property (@(posedge clk) i_rst_n && o_event[EV_DRAIN_NEXT] && odd_known_fp_r);
   c_drain_reuse :
   cover property (@(posedge clk) i_rst_n && o_event[EV_DRAIN_REUSE]);
+`endif
+
+`ifdef CHECK_STAGE_COVER
+  c_idle_after_last :
+  cover property (@(posedge clk) i_rst_n && o_event[EV_IDLE_AFTER_LAST]);
 `endif
 
 `ifdef CHECK_COVER
@@ -722,6 +836,26 @@ module mxu_fv_arr
       (!(drain.valid && known_fp_r) || &bus_even_fp_exact) &&
       (!(beat1_r && odd_known_fp_r) || &bus_odd_fp_exact))
   else $fatal(1, "RESULT: FAIL tb_fv_arr s_drain_fp_exact");
+
+  s_operands_step :
+  assert property (@(posedge clk) disable iff (!i_rst_n) step_r |-> &operand_ok)
+  else $fatal(1, "RESULT: FAIL tb_fv_arr s_operands_step");
+
+  s_controls_step :
+  assert property (@(posedge clk) disable iff (!i_rst_n) &control_ok && op_ok)
+  else $fatal(1, "RESULT: FAIL tb_fv_arr s_controls_step");
+
+  s_controls_reset :
+  assert property (@(posedge clk) disable iff (!i_rst_n) quiet_r |-> &control_low && arr_ctl == '0)
+  else $fatal(1, "RESULT: FAIL tb_fv_arr s_controls_reset");
+
+  s_idle_valid_low :
+  assert property (@(posedge clk) disable iff (!i_rst_n) !step_r |-> &valid_low && !arr_ctl.valid)
+  else $fatal(1, "RESULT: FAIL tb_fv_arr s_idle_valid_low");
+
+  s_idle_holds :
+  assert property (@(posedge clk) disable iff (!i_rst_n) !step_r |=> pe == $past(pe))
+  else $fatal(1, "RESULT: FAIL tb_fv_arr s_idle_holds");
 
   // The FP shadow splits each product at four-bit offsets. Here the split is
   // held to the whole product, significands times 2^(ea - 1 + eb - 1).

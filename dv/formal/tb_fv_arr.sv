@@ -7,7 +7,7 @@ module tb_fv_arr;
   localparam int HARNESS_LANES = 2;
   localparam int SLICE_BITS = HARNESS_LANES * 8;
   localparam int CYCLES = 30000;
-  localparam int EVENTS = 12;
+  localparam int EVENTS = 14;
   localparam int SWEEP_MODES = 16;
   localparam int LAST_STEP = STEPS - 1;
 
