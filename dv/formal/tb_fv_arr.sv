@@ -116,7 +116,9 @@ module tb_fv_arr;
       // Ops of 16 steps, chained or apart, and idle cycles with random fields
       can_chain = ctl.valid && !ctl.store && (ctl.step == step_t'(LAST_STEP)) &&
           (ctl.fmt inside {FMT_INT8, FMT_INT4});
-      if (ctl.valid && ctl.step != step_t'(LAST_STEP)) begin
+      if (!rst_n) begin
+        ctl = '0;
+      end else if (ctl.valid && ctl.step != step_t'(LAST_STEP)) begin
         ctl.step = ctl.step + 1'b1;
       end else if ($urandom_range(99) < 3) begin
         ctl = arr_ctl_t'($bits(arr_ctl_t)'($urandom));
@@ -144,9 +146,10 @@ module tb_fv_arr;
       end
       if ($urandom_range(99) < 5) gate_en = !gate_en;
       drain_en = $urandom_range(99) < 90;
-      // A reset also drops the op in flight, as the sequencer does.
+      // A reset also drops the op in flight, as the sequencer does. The tile file register
+      // still holds a step in the first reset cycle, so half the resets keep the step drawn.
       rst_n = $urandom_range(9999) >= 5;
-      if (!rst_n) ctl = '0;
+      if (!rst_n && $urandom_range(1) == 0) ctl = '0;
     end
 
     for (int e = 0; e < EVENTS; e++) begin
