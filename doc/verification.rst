@@ -737,6 +737,29 @@ The clock gate of the drain register only saves power. Beat 1 always follows the
 copy loaded in every cycle would put the same value on the bus, and no test or proof can tell the
 two apart.
 
+mxu_unpk is combinational, and the operand registers and the step controls sit in mxu_arr. They
+take the decode in the cycle after the tile read, so step s still runs in t+2+s and every arr
+task kept its depth. Three tasks prove this register stage at the 2x2 array with no lemma
+assumed:
+
+- operands, the A and B operands at the ports of every cell in each step
+- controls, the step controls of every row and the op on ``o_arr_ctl``, in every cycle and from
+  reset until the first step
+- idle, the valid of every row and the pair and side data of every cell in a cycle without a step
+
+The harness holds the raw slices and the op of the cycle before each step, and a second
+``mxu_unpk`` decodes the held slices, so each cell is compared with the decode of its own row and
+column. The task checks the register stage and its wiring, not the decoder, which the pair proofs
+cover. The expected step controls are built from the held op, not from that decoder. The initial
+state is free, so the controls are proved known and low after reset from any start. In the
+simulation twin the start values are random, because Verilator has no unknown state. The tile
+file register still presents a step in the first cycle of a reset, so the simulation keeps the
+drawn step in that cycle for half of its resets.
+
+The RTL assertions of ``mxu_arr`` compare the operand registers with the decoder output of the
+cycle before, and they are disabled in reset. The zero controls after reset and the hold of the
+side data are therefore checked only by the proofs and the harness simulation.
+
 Every proved sequencer property also stands as a concurrent assertion in the RTL, so it is checked
 in ``tb_seq``, in the sequencer harness simulation and in every top-level test. The twins of the
 queue properties sit at the end of ``mxu_seq_queue``. The others sit in ``mxu_seq_checker``, with
@@ -847,6 +870,37 @@ Proof list
      - k-induction, depth 6
      - proved
      - ``s_pair_fp_exact``, ``s_drain_fp_exact``
+   * - in every step each cell sees the A operand of its own row and the B operand of its own
+       column, decoded from the slices of the cycle before (``f_operands_step``)
+     - arr operands
+     - k-induction, depth 6
+     - proved
+     - ``s_operands_step``, and ``a_a_opnd_step`` and ``a_b_opnd_step`` in ``mxu_arr``
+   * - the valid, load and FP controls at every cell equal those of the held op, so every row
+       has the same controls, and ``o_arr_ctl`` carries the held op in a step and zero in any
+       other cycle (``f_controls_step``)
+     - arr controls
+     - k-induction, depth 6
+     - proved
+     - ``s_controls_step``, and ``a_row_ctl_equal`` and ``a_row_ctl_decode`` in ``mxu_arr``
+   * - from the reset edge until the first step, the controls at every cell and ``o_arr_ctl``
+       are zero (``f_controls_reset``)
+     - arr controls
+     - k-induction, depth 6
+     - proved
+     - ``s_controls_reset``
+   * - in a cycle without a step, valid is low at every cell and in ``o_arr_ctl``, and every cell
+       keeps its pair and side data across the edge (``f_idle_valid_low``, ``f_idle_holds``)
+     - arr idle
+     - k-induction, depth 6
+     - proved
+     - ``s_idle_valid_low``, ``s_idle_holds``, and ``a_idle_valid_low`` in ``mxu_arr`` and
+       ``a_idle_holds`` in ``mxu_pe``
+   * - the idle cycle after the last step of an op that started in view (``c_idle_after_last``)
+     - arr stage_cover
+     - cover, depth 20
+     - reached
+     - event counts of ``tb_fv_arr``
    * - three drain cover points: the odd cells of an INT and of an FP op move on while the copy
        holds (``c_drain_next_int``, ``c_drain_next_fp``), and a second drain one op later reloads
        the copy with a new value (``c_drain_reuse``)
@@ -861,9 +915,20 @@ Proof list
      - all reached
      - event counts of ``tb_fv_arr``
 
-``make formal`` has 22 items: the 20 tasks of the table and the two harness simulations. The last
-run, with ``FORMAL_JOBS=3`` on the shared 8-core machine at a load average near 10, passed 22 of 22
-in 14 min 14 s of wall time. The five drain tasks took 270 to 370 seconds each.
+``make formal`` has 26 items: the 24 tasks of the table and the two harness simulations. The last
+full run, before the operand registers moved into mxu_arr, was made with ``FORMAL_JOBS=3`` on the
+shared 8-core machine at a load average near 10. It passed 22 of 22 in 14 min 14 s of wall time,
+and the five drain tasks took 270 to 370 seconds each.
+
+After the move we ran the 20 arr tasks and both harness simulations with ``FORMAL_JOBS=2`` beside
+layout runs, at a load average near 15. All 22 items passed in 32 min 25 s of wall time. The seq
+tasks read nothing that changed and were not run again. With two slots the induction of a task
+waits for its base case, so drain0 took 780 seconds (223 s and 546 s), which is 120 seconds short
+of the task limit. The other drain tasks took 329 to 582 seconds, the cell and fp tasks 107 to
+179 seconds, and the four register stage tasks 9 to 23 seconds. Run by itself at a similar load,
+with base case and induction side by side, drain0 took 491 seconds against 414 seconds before the
+move, so the register stage costs it about a fifth more time. The harness simulation was run again after its reset stimulus
+changed, and passed.
 
 Lemmas
 ~~~~~~
