@@ -25,7 +25,7 @@ Block diagram
                 mxu_trf (8 input tiles, 16 skewed banks) +--> mxu_res (2 halves: C rows, CPA, FP32 round)
                    | A and B K-slices (2 x 16 x 4 B)             ^ 8 x 16 drain buses, two beats
                    v                                             |
-                mxu_unpk (decode, Booth encoding, broadcast) --> mxu_arr (16x16 PEs, each with mxu_fpal)
+                mxu_unpk (decode, Booth encoding) ------------> mxu_arr (operand registers, 16x16 PEs with mxu_fpal)
 
 Units
 -----
@@ -45,12 +45,14 @@ Units
      - row address generation, tag table, four memory-op contexts, fault capture, completion
        reports, store buffer and drain
    * - mxu_unpk
-     - per A row and B row: format decode, FP8 class and exponent split, Booth encoding of B,
-       broadcast registers
+     - per A row and B row, with no register: format decode, FP8 class and exponent split,
+       fine pre-shift, Booth encoding of B, and the broadcast of each decoded row to its operand
+       register in mxu_arr
    * - mxu_arr
-     - 16x16 PEs, each with the Booth partial products of every K pair of a step in one
-       carry-save tree with its accumulator, and the drain register and bus of every row pair
-       and column
+     - the op register for mxu_res, one copy of the step controls per row of PEs, one operand
+       register per A row and per B column, 16x16 PEs, each with the Booth partial products of
+       every K pair of a step in one carry-save tree with its accumulator, and the drain
+       register and bus of every row pair and column
    * - mxu_fpal
      - one per PE: lane placement into the exact FP window, exponent maximum, special-value
        sticky bits
@@ -68,8 +70,9 @@ Array pipeline and slots
 ------------------------
 
 Cycle t is the issue cycle of an array op, in which the tile file sees the op's first read. The
-sequencer decides in t-1, so every unit input in the table below comes from a register. Every
-format uses the same slots.
+sequencer decides in t-1, so ``arr_ctl`` reaches the tile file from a register. The only cycle of
+the table that crosses units without a register is t+1, from the RAM read in mxu_trf through the decode in
+mxu_unpk to the operand registers in mxu_arr. Every format uses the same slots.
 
 .. list-table::
    :header-rows: 1
@@ -80,9 +83,11 @@ format uses the same slots.
      - mxu_seq drives ``arr_ctl`` with step s = 0..15, and mxu_trf presents the bank addresses
    * - t+1 .. t+16
      - mxu_trf returns K-slice s of the 16 A rows and 16 B rows with ``arr_ctl`` delayed one
-       cycle, and mxu_unpk decodes it into its broadcast registers
+       cycle, mxu_unpk decodes it, and the operand registers and step controls in mxu_arr load
+       at the end of the cycle
    * - t+2 .. t+17
-     - mxu_arr performs step s, and the accumulators load at the end of the cycle
+     - mxu_arr performs step s from its operand registers, and the accumulators load at the end
+       of the cycle
    * - t+18
      - beat 0. mxu_seq drives ``drain``. The even row 2p of every row pair p leaves on the pair's
        drain bus straight from its accumulator, and the odd row 2p+1 is copied into the pair's
@@ -101,11 +106,14 @@ The next array op can issue at t+16, so its step 0 runs in t+18, the cycle of be
 accumulators load at the end of t+18. The even row can leave straight from its accumulator in
 t+18, and only the odd row needs a copy, which is taken in t+18 and sent in t+19. Issue to the
 last readable C row is 22 cycles in every format, which is the ceiling, so no stage may be added
-to this path. A unit that misses timing retimes within its own slots.
+to this path. A unit that misses timing retimes within its own slots. Cycle t+1 is shared by
+mxu_trf, mxu_unpk and the wire into mxu_arr, and a miss there is met by placement or by moving
+logic between them, never by another stage.
 
 A STORE of an input tile takes an array slot. It reads the A port in t..t+15 with
 ``arr_ctl.store`` set, and mxu_ldst takes each returned K-slice as one 32-bit column of the
-store buffer.
+store buffer. The slices of a STORE go from mxu_trf straight to the store buffer, and the
+operand registers of mxu_arr do not load in its slots, which are not array steps.
 
 Unit interface timing
 ---------------------
@@ -115,11 +123,17 @@ A signal "in cycle x" is high during cycle x and is taken at the clock edge that
 - ``arr_ctl`` (mxu_seq to mxu_trf): in t..t+15, one step a cycle. ``chain_start`` and every
   other field stay constant over the op.
 - Tile file read (mxu_trf): the RAM read is synchronous. The slices and ``arr_ctl`` come out in
-  t+1..t+16. A row write in cycle x is seen by a read whose ``arr_ctl`` is in x+1 or later. A read
+  t+1..t+16 to mxu_unpk and mxu_arr, and the A slices and ``arr_ctl`` also to mxu_ldst for a
+  STORE. A row write in cycle x is seen by a read whose ``arr_ctl`` is in x+1 or later. A read
   and a write of the same row in one cycle never happen, because the scoreboard keeps them apart.
-- ``a_opnd``, ``b_opnd`` and ``arr_ctl`` (mxu_unpk to mxu_arr): registered, in t+2..t+17.
-  ``pe_ctl`` carries the per-step valid, load and FP controls in one register copy per PE row,
-  because a single flop cannot drive all 256 cells within the cycle.
+- ``arr_ctl`` (mxu_trf to mxu_arr, mxu_arr to mxu_res): mxu_arr registers the op of each array
+  step and drives it to mxu_res in t+2..t+17. Outside array steps, STORE slots included, it is
+  zero.
+- ``a_opnd``, ``b_opnd`` and ``pe_ctl`` (mxu_unpk to mxu_arr): combinational in t+1..t+16, from
+  the slices and ``arr_ctl`` of the same cycle. ``pe_ctl`` is a single valid, load and FP value
+  for the step. mxu_arr registers all three at the end of the cycle, so the cells see step s in
+  t+2..t+17. It keeps ``pe_ctl`` in one register copy per PE row, because a single flop cannot
+  drive all 256 cells within the cycle.
 - mxu_res takes the format of a drained op from ``arr_ctl`` in its last step (t+17) into one
   register per row pair, for the same reason. The copies hold through both beats.
 - Accumulators (mxu_arr): in step 0 of an op with ``chain_start`` the accumulator loads the
@@ -297,7 +311,12 @@ Storage and reset
   zero ports, a row read port and a separate row write port for load data.
 - The store buffer in mxu_ldst holds 16 rows of 64 bytes, written by row (C) or by 32-bit column
   (input tiles) and read by row.
+- mxu_arr keeps one operand register per A row and per B column. Each takes its clock from
+  ``mxu_clkgate``, enabled in array steps only, and holds data only and is not reset.
 - Reset clears control state only. Tile contents are undefined after reset.
+- The op register of mxu_arr and its copies of the step controls run on the free clock, are
+  reset and load in every cycle. An idle array therefore holds valid low, and every copy is
+  known from the first cycle after reset, whatever the operand registers hold.
 - A reset in either beat of a drain clears the beat flags and the valid bits of the result lanes,
   so the cut drain sends no further beat and sets no flag after the reset.
 
@@ -312,6 +331,13 @@ M7, and the A broadcast and the row controls run along the rows on M6. The drain
 bus multiplexers and the repeaters are placed in a channel beside each pair, because the leaf is
 a hard macro. One pair and column needs 163 flops and 163 multiplexers, about 69 um² of cells,
 which is a channel about 2 um tall at 60% density.
+
+The operand register of each A row and B column is placed at the middle of its line, 8 PE
+pitches from either end at full size. The wire from mxu_unpk into the register is timed in t+1
+and the wire from the register to the farthest cell in t+2, so the register splits the line
+between the two cycles. A line gets more copies only if the layout figures call for them.
+Between the entry edge and the register a line carries the operand twice, decoded on its way in
+and registered on its way out, and the track count below takes it once.
 
 Tracks
 ~~~~~~
