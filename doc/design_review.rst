@@ -4,15 +4,18 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and the plan.
 Each worked concrete cases through it and reported the faults that they could show. Every fix
 below is carried by the Abiul-MXU specification or interface document, except the layout approach
-of DR-11 (Layout section of the README) and the proof build of DR-12 (Formal proofs section of the
-verification plan). A second reading of the plan found five more cases, listed after the first
+of DR-11 (Layout section of the README), the proof build of DR-12 (Formal proofs section of the
+verification plan) and the port clock latency of DR-21, which belongs to ``make pnr``. A second reading of the plan found five more cases, listed after the first
 table. The first layout runs then showed that the drain from the array to
 the result stage would not route and that the port delays broke hold at the LSU response register.
 The drain and the port timing were changed, and the change was reviewed once more by a reviewer
-with only the requirements and the plan. Its rows are in the third table. The last column names
-the test or run that covers each row. A test on the known-issues list beside the test list runs
+with only the requirements and the plan. Its rows are in the third table. The 4x4 layout of
+mxu_arr then missed on the B broadcast, and the operand registers moved from mxu_unpk into
+mxu_arr. The findings on the broadcast and on that move are in the fourth table. The last column
+names the test or run that covers each row. A test on the known-issues list beside the test list runs
 but does not yet pass. A row covered by ``make pnr`` stays open until the units that it names pass
-that run, and the Layout section of the README gives the state of each unit.
+that run, and the Layout section of the README gives the state of each unit. ``make arr_full``
+has no figures yet, so the rows that it covers stay open.
 
 First review
 ------------
@@ -232,3 +235,61 @@ Cases that held for the change: back-to-back MMAs on one C in INT chains, FP cha
 switches, step 0 of an op issued at t+16 running in beat 0, the drain register loaded again by the
 next drain 16 cycles later, the C read of the odd beat, READC, STORE and CSRR at t+22, and a reset
 in the middle of a drain.
+
+Operand path
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - DR-18
+     - The B broadcast of mxu_arr at 4x4. From the unit edge the path takes six buffers and
+       580 ps over 326 um into a PE whose timing model needs ``i_b`` about 1,180 ps before the
+       clock, and it misses by 48 ps. At full size one register at the array edge drives 16
+       cells over about 900 um, and at the same rate that path misses by about 400 ps.
+     - high
+     - The operand registers move from mxu_unpk into mxu_arr, one per A row and per B column,
+       placed along their lines. mxu_unpk keeps the decode and has no register. The slot table
+       is unchanged.
+     - - mxu_arr_4 in ``make pnr``
+       - ``make arr_full``, with the t+2 broadcast path
+   * - DR-19
+     - Cycle t+1 after the move. The RAM read (218 ps), the rotation (about 216 ps) and the
+       decode (up to about 1,100 ps) leave about 940 ps for the wire into the operand registers.
+       With four copies per line the farthest copy sits 670 um past the entry, which takes
+       1,190 ps at the 4x4 rate and misses by about 250 ps.
+     - high
+     - The buffered delay per mm is measured at full size before the copies are chosen, and each
+       line has one register at its middle unless those figures call for more. If t+1 still
+       misses, the Booth recoding moves behind the registers. mxu_trf and mxu_unpk are placed
+       against both entry edges of the array, and the specification gives the t+1 budget in ps.
+     - - ``make arr_full``, with the buffered delay per mm, the t+2 broadcast path and the part
+         of t+1 in mxu_arr
+       - the t+1 budget in the Floorplan section of the specification
+   * - DR-20
+     - Step controls on a gated clock. After an INT8 MMA with no op behind it, the copies keep
+       the valid of step 15, so every cell adds its products again in every idle cycle. A
+       reset with no step during it never clocks the copies, and they leave reset unknown.
+     - medium
+     - The op register and the step controls run on the free clock, are reset and load in every
+       cycle, with one copy per row of PEs. Only the operand registers are gated.
+     - - the assertions ``a_idle_array_quiet`` (mxu_top), ``a_idle_valid_low`` (mxu_arr) and
+         ``a_idle_holds`` (mxu_pe) in every test
+       - ``reset_sweep`` and ``reset_sweep_1``
+       - ``tb_arr``
+       - ``make gl``, from unknown state
+   * - DR-21
+     - mxu_unpk has no register after the move, so its layout has no clock pin with an
+       insertion delay. The post-CTS hook that sets the unit's measured delay as the port clock
+       latency then stops the layout of the unit.
+     - medium
+     - For a unit without registers the hook keeps the port clock budget of the block
+       constraints and reports that it did. The layout report names the latency used for each
+       unit.
+     - ``make pnr`` with every unit, mxu_unpk_4 included
