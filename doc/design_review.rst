@@ -2,19 +2,19 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan.
-Each worked concrete cases through it and reported the faults that they could show. Every fix
-below is carried by the Abiul-MXU specification or interface document, except the layout approach
-of DR-11 (Layout section of the README), the proof build of DR-12 (Formal proofs section of the
-verification plan) and the port clock latency of DR-21, which belongs to ``make pnr``. A second reading of the plan found five more cases, listed after the first
-table. The first layout runs then showed that the drain from the array to
-the result stage would not route and that the port delays broke hold at the LSU response register.
-The drain and the port timing were changed, and the change was reviewed once more by a reviewer
-with only the requirements and the plan. Its rows are in the third table. The 4x4 layout of
-mxu_arr then missed on the B broadcast, and the operand registers moved from mxu_unpk into
+Each worked concrete cases through it and reported the faults that they could show. Every fix below
+is carried by the Abiul-MXU specification or interface document, except the layout approach of DR-11
+(Layout section of the README), the proof build of DR-12 (Formal proofs section of the verification
+plan) and the port clock latency of DR-21, which belongs to ``make pnr``. A second reading of the
+plan found five more cases, listed after the first table. The first layout runs then showed that the
+drain from the array to the result stage would not route and that the port delays broke hold at the
+LSU response register. The drain and the port timing were changed, and the change was reviewed once
+more by a reviewer with only the requirements and the plan. Its rows are in the third table. The 4x4
+layout of mxu_arr then missed on the B broadcast, and the operand registers moved from mxu_unpk into
 mxu_arr. The findings on the broadcast and on that move are in the fourth table. The last column
-names the test or run that covers each row. A test on the known-issues list beside the test list runs
-but does not yet pass. A row covered by ``make pnr`` stays open until the units that it names pass
-that run, and the Layout section of the README gives the state of each unit. ``make arr_full``
+names the test or run that covers each row. A test on the known-issues list beside the test list
+runs but does not yet pass. A row covered by ``make pnr`` stays open until the units that it names
+pass that run, and the Layout section of the README gives the state of each unit. ``make arr_full``
 has no figures yet, so the rows that it covers stay open.
 
 First review
