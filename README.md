@@ -16,7 +16,7 @@ move through a 64-byte tagged, out-of-order port to the core's load-store unit.
               mxu_trf (8 input tiles, 16 skewed banks) +--> mxu_res (2 halves: C rows, CPA, FP32 round)
                  | A and B K-slices (2 x 16 x 4 B)            ^ 8 x 16 drain buses, two beats
                  v                                            |
-              mxu_unpk (decode, Booth encode, broadcast) --> mxu_arr (16x16 mxu_pe, each with mxu_fpal)
+              mxu_unpk (decode, Booth encode) -------------> mxu_arr (operand registers, 16x16 mxu_pe with mxu_fpal)
 ```
 
 ## Features
@@ -35,6 +35,8 @@ move through a 64-byte tagged, out-of-order port to the core's load-store unit.
 - The two rows of each row pair share one drain bus per column and leave the array in two beats,
   the odd row from a register beside the pair, into result lanes in two halves at opposite edges
   of the array. The specification counts the full-size wiring against the routing tracks.
+- The operands of a step are decoded in mxu_unpk, which has no register, and held in one
+  register per A row and per B column in mxu_arr, placed at the middle of its line.
 - Accumulator clock gating on zero Booth digits, switched by CFG, with identical results and timing.
 - CSRs (ID, CFG, FFLAGS, RESTART, FAULT_INFO, STATUS) and a C register header in
   include/mxu_regs.h.
