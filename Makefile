@@ -11,7 +11,7 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all ci lint test coverage elab model mutants synth formal gl pnr clean
+.PHONY: all ci lint test coverage elab model mutants synth formal gl pnr arr_full clean
 
 all: ci
 
@@ -92,6 +92,13 @@ PNR_JOBS ?= 3
 pnr:
 	PNR_JOBS=$(PNR_JOBS) bash syn/pnr/run.sh $(BUILD)/pnr $(PNR_UNITS)
 	$(MAKE) gl
+
+# FULL-SIZE ARRAY
+# mxu_arr at 16x16 through global routing, for its wire figures. It takes the mxu_pe
+# abstract of the last make pnr, or lays out mxu_pe first when there is none.
+ARR_FULL_UNITS ?= $(if $(filter passed,$(shell cat $(BUILD)/pnr/mxu_pe/status 2>/dev/null)),,mxu_pe:4) mxu_arr:16
+arr_full:
+	PNR_JOBS=1 PNR_STOP=grt bash syn/pnr/run.sh $(BUILD)/pnr $(ARR_FULL_UNITS)
 
 clean:
 	rm -rf $(BUILD)

@@ -66,9 +66,10 @@ MXU_UTILIZATION_mxu_pe       = 35
 MXU_UTILIZATION_mxu_res_lane = 35
 MXU_DENSITY_mxu_pe           = 0.45
 MXU_DENSITY_mxu_res_lane     = 0.45
-# The array is mostly leaf macros, and a denser core shortens the B broadcast to the far row.
-MXU_UTILIZATION_mxu_arr      = 50
-export CORE_UTILIZATION ?= $(or $(MXU_UTILIZATION_$(MXU_UNIT)),40)
+# mxu_arr takes its die from its grid of leaves (ARRAY GRID below).
+ifneq ($(MXU_UNIT),mxu_arr)
+  export CORE_UTILIZATION ?= $(or $(MXU_UTILIZATION_$(MXU_UNIT)),40)
+endif
 export PLACE_DENSITY    ?= $(or $(MXU_DENSITY_$(MXU_UNIT)),0.60)
 
 # Layout shares the machine with simulation builds, so it takes at most MXU_CORES cores.
@@ -120,4 +121,29 @@ ifneq ($(MXU_LEAVES),)
   # The parent places its own cells between the leaves (the drain registers and muxes in
   # mxu_arr, the C tiles in mxu_res), so the halo leaves a channel of 16 um.
   export MACRO_PLACE_HALO = 8 8
+endif
+
+# ARRAY GRID
+# The cells of mxu_arr sit on a grid (syn/pnr/arr_grid.tcl) with a channel of MXU_ARR_GAP
+# between neighbours for the drain and operand registers and the repeaters, and the die is
+# the grid plus a margin for the entries. After global placement each operand register
+# moves to the middle of its line (syn/pnr/arr_registers.tcl). The top edge takes the B
+# operands and half of the drain buses, more pins than one layer holds, so the vertical
+# pins use M5 and M7.
+ifeq ($(MXU_UNIT),mxu_arr)
+  MXU_ARR_GAP    ?= 8
+  MXU_ARR_MARGIN ?= 10
+  MXU_PE_SIZE := $(shell awk '/^ *SIZE /{ print $$2, $$4; exit }' \
+    $(call MXU_LEAF_RESULTS,mxu_pe)/mxu_pe.lef 2>/dev/null)
+  MXU_ARR_CORE := $(shell echo $(MXU_PE_SIZE) | awk '{ printf "%.3f %.3f", \
+    $(MXU_SIZE) * ($$1 + $(MXU_ARR_GAP)), $(MXU_SIZE) * ($$2 + $(MXU_ARR_GAP)) }')
+  export DIE_AREA  = 0 0 $(shell echo $(MXU_ARR_CORE) | awk '{ printf "%.3f %.3f", \
+    $$1 + 2 * $(MXU_ARR_MARGIN), $$2 + 2 * $(MXU_ARR_MARGIN) }')
+  export CORE_AREA = $(MXU_ARR_MARGIN) $(MXU_ARR_MARGIN) $(shell echo $(MXU_ARR_CORE) | awk \
+    '{ printf "%.3f %.3f", $$1 + $(MXU_ARR_MARGIN), $$2 + $(MXU_ARR_MARGIN) }')
+  export MXU_ARR_GAP
+  export MACRO_PLACEMENT_TCL  = $(MXU_ROOT)/syn/pnr/arr_grid.tcl
+  export POST_GLOBAL_PLACE_TCL = $(MXU_ROOT)/syn/pnr/arr_registers.tcl
+  export MACRO_PLACE_HALO     = 2 2
+  export IO_PLACER_V          = M5 M7
 endif

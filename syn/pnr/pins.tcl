@@ -53,12 +53,15 @@ switch $::env(DESIGN_NAME) {
   }
   mxu_arr {
     # The B operands come down the columns from the top, the A operands and every control
-    # along the rows from the left, and the drain buses leave at the bottom toward mxu_res.
-    # The pin placer then picks the place on each edge nearest the leaf pins it feeds.
+    # along the rows from the left. The drain buses of the upper half of the row pairs leave
+    # at the top and the rest at the bottom, where the two result halves sit, and the op for
+    # mxu_res leaves beside the lower half. The pin placer then picks the place on each edge
+    # nearest the leaf pins it feeds.
+    set drain_bits [port_bits $ports {o_drain_bus}]
     set edges [dict create \
       left [port_bits $ports {i_clk i_rst_n i_gate_en i_drain i_arr_ctl i_pe_ctl i_a_opnd}] \
-      top [port_bits $ports {i_b_opnd}] \
-      bottom [port_bits $ports {o_drain_bus}]]
+      top [concat [port_bits $ports {i_b_opnd}] [lower_half $drain_bits]] \
+      bottom [concat [upper_half $drain_bits] [port_bits $ports {o_arr_ctl}]]]
   }
   default {
     error "pins: no pin sides for $::env(DESIGN_NAME)"

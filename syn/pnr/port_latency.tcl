@@ -17,14 +17,26 @@ foreach pin [all_registers -clock_pins] {
     incr count
   }
 }
-if { $count == 0 } {
+# A unit with no register (mxu_unpk) has no insertion delay of its own. Its ports keep the
+# stated budget of the constraints, which stands for the tree of the units around it.
+if { $count == 0 && [llength [all_registers -clock_pins]] > 0 } {
   error "port_latency: no register clock pin with a clock arrival"
 }
-set latency [expr { $late_total / $count }]
-set gap [expr { $latency - $early_total / $count }]
-puts [format "port_latency: mean insertion delay %.1f ps (slow corner), %.1f ps (fast corner)\
-  over %d clock pins" $latency [expr { $latency - $gap }] $count]
-set_clock_latency -source $latency [get_clocks port_clock]
+set record [open $::env(REPORTS_DIR)/4_port_latency.txt w]
+if { $count == 0 } {
+  set gap 0.0
+  puts "port_latency: no register clock pin, the port clock keeps the stated budget"
+  puts $record "budget"
+  close $record
+} else {
+  set latency [expr { $late_total / $count }]
+  set gap [expr { $latency - $early_total / $count }]
+  puts [format "port_latency: mean insertion delay %.1f ps (slow corner), %.1f ps (fast corner)\
+    over %d clock pins" $latency [expr { $latency - $gap }] $count]
+  set_clock_latency -source $latency [get_clocks port_clock]
+  puts $record "measured"
+  close $record
+}
 
 # OUTPUT HOLD
 # Output hold binds at the fast corner, where the capturing flops see the shorter tree. The

@@ -42,6 +42,11 @@ def read_unit(work, name):
         raise ValueError(f"{signoff}: no {', '.join(missing)}")
 
     figures["port_latency"] = port_latency(signoff.with_name("7_port_paths.txt"))
+    # The post-CTS hook records whether the latency was measured or kept from the budget.
+    source = (base / "reports" / "asap7" / name / "base" / "4_port_latency.txt").read_text().strip()
+    if source not in ("measured", "budget"):
+        raise ValueError(f"{name}: port latency source '{source}'")
+    figures["latency_source"] = source
 
     # ROUTER DRC
     metrics = json.loads((base / "logs" / "asap7" / name / "base" / "5_2_route.json").read_text())
@@ -75,7 +80,7 @@ for name in names:
     missed = failures(figures)
     passed = passed and not missed
     row = [name, f"{figures['cells']:,.0f}", f"{figures['macros']:.0f}", f"{figures['area']:,.1f}",
-           f"{figures['port_latency']:.1f}"]
+           f"{figures['port_latency']:.1f} {figures['latency_source']}"]
     row += [f"{figures[key]:+.1f}" for key in ("setup_WC", "hold_WC", "setup_BC", "hold_BC")]
     row += [f"{figures['drc']:.0f}", f"{figures['unrouted']:.0f}",
             f"{figures['undelayed_ports']:.0f}"]

@@ -31,6 +31,18 @@ run_unit() {
   git status --short rtl syn >> "$work/snapshot.txt" 2>/dev/null || true
 
   echo "pnr: $name started $(date '+%T')"
+  if [[ -n ${PNR_STOP:-} ]]; then
+    # A partial run ends at global routing and reports the array's wires.
+    if flow_make grt > "$work/flow.log" 2>&1 &&
+      flow_make run RUN_SCRIPT="$src/syn/pnr/arr_report.tcl" RUN_LOG_NAME_STEM=5_arr_report \
+        > "$work/report.log" 2>&1; then
+      echo passed > "$work/status"
+    else
+      echo failed > "$work/status"
+    fi
+    echo "pnr: $name ended $(date '+%T'), $(cat "$work/status")"
+    return
+  fi
   if flow_make finish > "$work/flow.log" 2>&1 &&
     flow_make run RUN_SCRIPT="$src/syn/pnr/signoff.tcl" RUN_LOG_NAME_STEM=7_signoff \
       > "$work/signoff.log" 2>&1 &&
@@ -47,7 +59,7 @@ run_unit() {
 # UNITS
 # Each argument is a unit with its array size, for example mxu_seq:4, and up to PNR_JOBS
 # units run at once in the order given. A unit that places a leaf as a macro starts after
-# the run of that leaf, which must come earlier in the list, has ended.
+# the run of that leaf has ended. A leaf left out of the list is taken from its last run.
 declare -A pid_of
 names=""
 for spec in "$@"; do
@@ -60,12 +72,11 @@ for spec in "$@"; do
     mxu_res) leaf=mxu_res_lane ;;
     *) leaf="" ;;
   esac
-  if [[ -n $leaf ]]; then
-    if [[ -z ${pid_of[$leaf]:-} ]]; then
-      echo "pnr: $name needs the run of $leaf earlier in the list" >&2
-      exit 2
-    fi
+  if [[ -n $leaf && -n ${pid_of[$leaf]:-} ]]; then
     wait "${pid_of[$leaf]}"
+  elif [[ -n $leaf && $(cat "$out/$leaf/status" 2>/dev/null) != passed ]]; then
+    echo "pnr: $name needs a passed run of $leaf, in the list or before it" >&2
+    exit 2
   fi
   while (($(jobs -rp | wc -l) >= jobs_max)); do
     wait -n
@@ -76,6 +87,14 @@ done
 wait
 
 # FIGURES
+if [[ -n ${PNR_STOP:-} ]]; then
+  status=0
+  for name in $names; do
+    cat "$out/$name/reports/asap7/$name/base/5_arr_report.txt" 2>/dev/null || status=1
+    [[ $(cat "$out/$name/status" 2>/dev/null) == passed ]] || status=1
+  done
+  exit $status
+fi
 failed=""
 for name in $names; do
   [[ $(cat "$out/$name/status" 2>/dev/null) == passed ]] || failed+=" $name"

@@ -1,0 +1,136 @@
+# Wire figures of mxu_arr after global routing: slack, congestion and the broadcast and drain paths.
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 5_1_grt.odb 5_1_grt.sdc
+estimate_parasitics -global_routing
+set_propagated_clock [all_clocks]
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set out [open $::env(REPORTS_DIR)/5_arr_report.txt w]
+set paths_file $::env(REPORTS_DIR)/5_arr_paths.txt
+close [open $paths_file w]
+
+# SLACK
+set die [$block getDieArea]
+puts $out [format "die %.1f x %.1f um, %d cells, %d macros" \
+  [expr { double([$die dx]) / $dbu }] [expr { double([$die dy]) / $dbu }] \
+  [llength [$block getInsts]] [llength [find_macros]]]
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  puts $out [format "setup_%s %.1f ps, hold_%s %.1f ps" $corner \
+    [expr { 1e12 * [sta::worst_slack_scene $scene max] }] $corner \
+    [expr { 1e12 * [sta::worst_slack_scene $scene min] }]]
+}
+report_checks -path_delay max -scenes WC -format full_clock_expanded >> $paths_file
+
+# CONGESTION
+# The per-layer table of the global router, as its log gives it.
+set log [open $::env(LOG_DIR)/5_1_grt.log]
+set lines [split [read $log] "\n"]
+close $log
+set first [lsearch -glob $lines "*Final congestion report*"]
+if { $first < 0 } {
+  error "arr_report: no congestion report in the global routing log"
+}
+puts $out "congestion (global routing)"
+foreach line [lrange $lines $first+1 end] {
+  if { [string match {\[*} $line] || ($line eq "" && [incr blank] > 1) } {
+    break
+  }
+  puts $out "  $line"
+}
+
+# PATHS
+# Each group reports its worst WC setup path. Its wire delay runs from the first data pin
+# (a port or a register output) to the end pin, and its rate is that delay over the
+# Manhattan distance between them, so it includes repeaters, pin loads and detours. The
+# global-route guides of the nets on the path give the length on each layer.
+proc pin_xy { pin } {
+  set iterm [sta::sta_to_db_pin $pin]
+  if { $iterm ne "NULL" } {
+    lassign [$iterm getAvgXY] found x y
+    return [list $x $y]
+  }
+  set bterm [[ord::get_db_block] findBTerm [get_full_name $pin]]
+  set box [$bterm getBBox]
+  return [list [expr { ([$box xMin] + [$box xMax]) / 2 }] [expr { ([$box yMin] + [$box yMax]) / 2 }]]
+}
+
+proc pin_arrival { pin } {
+  set rise [get_property $pin arrival_max_rise]
+  set fall [get_property $pin arrival_max_fall]
+  return [expr { max($rise, $fall) }]
+}
+
+proc report_group { out paths_file label ends_args } {
+  global dbu
+  set ends [find_timing_paths {*}$ends_args -path_delay max -scenes WC -group_path_count 1]
+  if { [llength $ends] == 0 } {
+    error "arr_report: no path for $label"
+  }
+  set end [lindex $ends 0]
+  set pins [[$end path] pins]
+  # The list runs from the end pin back to the start, and a register start adds its clock pin.
+  set pins [lreverse $pins]
+  set start [lindex $pins 0]
+  if { [get_property $start direction] eq "input" &&
+    [llength [get_ports -quiet [get_full_name $start]]] == 0 } {
+    set start [lindex $pins 1]
+  }
+  set stop [lindex $pins end]
+  lassign [pin_xy $start] x0 y0
+  lassign [pin_xy $stop] x1 y1
+  set distance [expr { (abs($x1 - $x0) + abs($y1 - $y0)) / double($dbu) }]
+  set delay [expr { 1e12 * ([$end data_arrival_time] - [pin_arrival $start]) }]
+  set rate [expr { $distance > 0 ? $delay / $distance : 0 }]
+
+  set lengths [dict create]
+  set nets {}
+  foreach pin $pins {
+    set net [sta::sta_to_db_net [get_nets -of_objects $pin]]
+    if { $net ne "NULL" && [lsearch -exact $nets $net] < 0 } {
+      lappend nets $net
+      foreach guide [$net getGuides] {
+        set box [$guide getBox]
+        dict incr lengths [[$guide getLayer] getName] [expr { max([$box dx], [$box dy]) }]
+      }
+    }
+  }
+  set layers {}
+  foreach layer [lsort [dict keys $lengths]] {
+    lappend layers [format "%s %.0f" $layer [expr { double([dict get $lengths $layer]) / $dbu }]]
+  }
+  puts $out [format "%s: slack %.1f ps, %s -> %s, %.1f um, wire %.1f ps, %.2f ns/mm" $label \
+    [expr { 1e12 * [$end slack] }] [get_full_name $start] [get_full_name $stop] $distance \
+    $delay $rate]
+  puts $out "  guide length by layer (um): [join $layers {, }]"
+  report_checks {*}$ends_args -path_delay max -scenes WC -format full_clock_expanded \
+    >> $paths_file
+}
+
+proc register_pins { pattern pin } {
+  set found [get_pins -quiet $pattern/$pin]
+  if { [llength $found] == 0 } {
+    error "arr_report: no pin $pattern/$pin"
+  }
+  return $found
+}
+
+set pe_b [get_pins -quiet g_row*u_pe/i_b*]
+set pe_a [get_pins -quiet g_row*u_pe/i_a*]
+set b_regs [get_cells -quiet g_b_reg*]
+set a_regs [get_cells -quiet g_a_reg*]
+puts $out "paths (WC, global-route parasitics)"
+if { [llength $b_regs] > 0 } {
+  # Operand registers in the array
+  report_group $out $paths_file "t+1 arr part, B" [list -from [get_ports i_b_opnd*] -to $b_regs]
+  report_group $out $paths_file "t+1 arr part, A" [list -from [get_ports i_a_opnd*] -to $a_regs]
+  report_group $out $paths_file "t+2 broadcast, B" [list -from $b_regs -to $pe_b]
+  report_group $out $paths_file "t+2 broadcast, A" [list -from $a_regs -to $pe_a]
+} else {
+  # Operand registers outside the array, at the port
+  report_group $out $paths_file "broadcast from the port, B" [list -from [get_ports i_b_opnd*] -to $pe_b]
+  report_group $out $paths_file "broadcast from the port, A" [list -from [get_ports i_a_opnd*] -to $pe_a]
+}
+report_group $out $paths_file "drain to the mxu_res port" [list -to [get_ports o_drain_bus*]]
+close $out
