@@ -16,7 +16,7 @@ foreach inst [$block getInsts] {
   if { ![[$inst getMaster] isBlock] } {
     continue
   }
-  if { ![regexp {^g_row\[(\d+)\]\.g_col\[(\d+)\]\.u_pe$} [$inst getName] -> row col] } {
+  if { ![regexp {^g_row\\?\[(\d+)\\?\]\.g_col\\?\[(\d+)\\?\]\.u_pe$} [$inst getName] -> row col] } {
     error "arr_grid: unexpected macro [$inst getName]"
   }
   dict set cells $row,$col $inst

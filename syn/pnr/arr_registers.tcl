@@ -10,7 +10,7 @@ set cells [dict create]
 set rows 0
 set cols 0
 foreach inst [$block getInsts] {
-  if { [regexp {^g_row\[(\d+)\]\.g_col\[(\d+)\]\.u_pe$} [$inst getName] -> row col] } {
+  if { [regexp {^g_row\\?\[(\d+)\\?\]\.g_col\\?\[(\d+)\\?\]\.u_pe$} [$inst getName] -> row col] } {
     dict set cells $row,$col [$inst getBBox]
     set rows [expr { max($rows, $row + 1) }]
     set cols [expr { max($cols, $col + 1) }]
@@ -27,25 +27,51 @@ proc channel_middle { first second axis } {
   return [expr { ([$first yMin] + [$second yMax]) / 2 }]
 }
 
-set moved 0
+# REGISTER CELLS
+# Synthesis names each operand flop after its bit of a_opnd or b_opnd, so the line is the
+# bit over the bits of a line. The clock gate of a line keeps its generate name.
+set flops [dict create a {} b {}]
+set line_cells [dict create a {} b {}]
 foreach inst [$block getInsts] {
-  if { ![regexp {^g_([ab])_reg\[(\d+)\]\.} [$inst getName] -> side line] } {
-    continue
+  set name [$inst getName]
+  if { [regexp {^\\?([ab])_opnd\\?\[(\d+)\\?\]} $name -> side bit] } {
+    dict lappend flops $side [list $inst $bit]
+  } elseif { [regexp {^g_([ab])_reg\\?\[(\d+)\\?\]\.} $name -> side line] } {
+    dict lappend line_cells $side [list $inst $line]
   }
-  if { $side eq "a" } {
-    set left [dict get $cells $line,[expr { $cols / 2 - 1 }]]
-    set right [dict get $cells $line,[expr { $cols / 2 }]]
-    set x [channel_middle $left $right x]
-    set y [expr { ([$left yMin] + [$left yMax]) / 2 }]
-  } else {
-    set upper [dict get $cells [expr { $rows / 2 - 1 }],$line]
-    set lower [dict get $cells [expr { $rows / 2 }],$line]
-    set x [expr { ([$upper xMin] + [$upper xMax]) / 2 }]
-    set y [channel_middle $upper $lower y]
+}
+set lines [dict create a $rows b $cols]
+foreach side {a b} {
+  set count [llength [dict get $flops $side]]
+  if { $count == 0 || $count % [dict get $lines $side] != 0 } {
+    error "arr_registers: $count $side operand flops for [dict get $lines $side] lines"
   }
-  $inst setLocation [expr { $x - [[$inst getMaster] getWidth] / 2 }] \
-    [expr { $y - [[$inst getMaster] getHeight] / 2 }]
-  incr moved
+  set width [expr { $count / [dict get $lines $side] }]
+  foreach entry [dict get $flops $side] {
+    lassign $entry inst bit
+    dict lappend line_cells $side [list $inst [expr { $bit / $width }]]
+  }
+}
+
+set moved 0
+foreach side {a b} {
+  foreach entry [dict get $line_cells $side] {
+    lassign $entry inst line
+    if { $side eq "a" } {
+      set left [dict get $cells $line,[expr { $cols / 2 - 1 }]]
+      set right [dict get $cells $line,[expr { $cols / 2 }]]
+      set x [channel_middle $left $right x]
+      set y [expr { ([$left yMin] + [$left yMax]) / 2 }]
+    } else {
+      set upper [dict get $cells [expr { $rows / 2 - 1 }],$line]
+      set lower [dict get $cells [expr { $rows / 2 }],$line]
+      set x [expr { ([$upper xMin] + [$upper xMax]) / 2 }]
+      set y [channel_middle $upper $lower y]
+    }
+    $inst setLocation [expr { $x - [[$inst getMaster] getWidth] / 2 }] \
+      [expr { $y - [[$inst getMaster] getHeight] / 2 }]
+    incr moved
+  }
 }
 if { $moved == 0 } {
   error "arr_registers: no operand register cell found"

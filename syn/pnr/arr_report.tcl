@@ -118,8 +118,9 @@ proc register_pins { pattern pin } {
 
 set pe_b [get_pins -quiet g_row*u_pe/i_b*]
 set pe_a [get_pins -quiet g_row*u_pe/i_a*]
-set b_regs [get_cells -quiet g_b_reg*]
-set a_regs [get_cells -quiet g_a_reg*]
+# Synthesis names each operand flop after its bit of b_opnd or a_opnd.
+set b_regs [get_cells -quiet b_opnd*]
+set a_regs [get_cells -quiet a_opnd*]
 puts $out "paths (WC, global-route parasitics)"
 if { [llength $b_regs] > 0 } {
   # Operand registers in the array
