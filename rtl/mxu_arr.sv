@@ -19,7 +19,8 @@ module mxu_arr
     input drain_t i_drain,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Decoded operands and step controls of the next array step, from mxu_unpk
+    // The op of the next array step from mxu_trf, and its step controls and decoded
+    // operands from mxu_unpk
     input arr_ctl_t            i_arr_ctl,
     input pe_ctl_t             i_pe_ctl,
     input a_opnd_t  [ROWS-1:0] i_a_opnd,
