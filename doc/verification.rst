@@ -42,9 +42,10 @@ as a second thread that pushes micro-ops and waits on the loop.
   From the responses it computes the fault, restart row and cause that the done report must
   carry. Results are due exactly one cycle after the issue of their READC or CSRR and
   are compared on the bytes the model knows. The model also counts the ops accepted at the core
-  port less those reported issued or flushed, and it gives a STATUS read the count at the end
-  of the CSRR's issue cycle, with busy set and freeze clear. Every bit of a STATUS read is
-  compared. At the end of each test every tile is stored to
+  port less those reported issued or flushed, and it gives a STATUS read the count as it stood
+  at the start of the CSRR's issue cycle, less the CSRR itself, with busy set and freeze clear.
+  The CSRR must be in that count, so a read that finds none is a model error and fails the
+  test. Every bit of a STATUS read is compared. At the end of each test every tile is stored to
   memory and FFLAGS is read, and every memory row written by the test or the unit is compared
   with the model.
 - The coverage object ``mxu_tb_cov`` samples the covergroups of the test plan. The scoreboard

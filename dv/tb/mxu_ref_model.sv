@@ -192,8 +192,17 @@ package mxu_ref_pkg;
         OP_CSRR: begin
           csr_data_t known;
           csr_data_t value = read_csr(u.csr_addr, known);
-          if (u.csr_addr == CSR_STATUS)
-            value[STATUS_COUNT_W-1:0] = STATUS_COUNT_W'((queued_at_start > 0) ? queued_at_start - 1 : 0);
+          // The CSRR itself was queued at the start of its issue cycle, so an empty
+          // queue there means the model lost track of an accept.
+          if (u.csr_addr == CSR_STATUS) begin
+            if (queued_at_start < 1) begin
+              note_error($sformatf(
+                         "STATUS read by id %0d with no op queued at the start of its issue cycle",
+                         u.id));
+            end else begin
+              value[STATUS_COUNT_W-1:0] = STATUS_COUNT_W'(queued_at_start - 1);
+            end
+          end
           push_result(u.id, row_data_t'(value), {{(ROW_W - CSR_W) {1'b1}}, known});
         end
         OP_CSRW: write_csr(u.csr_addr, u.csr_wdata);

@@ -174,8 +174,8 @@ module tb_model;
   // DIRECTED API CHECKS
   task automatic check_reset_and_csrs();
     csr_data_t known;
-    csr_data_t status;
     bit known_row;
+    int errors;
 
     model.reset();
     void'(model.get_row(0, 0, known_row));
@@ -190,8 +190,9 @@ module tb_model;
     expect_csr(CSR_FAULT_INFO, 32'h0, "FAULT_INFO reset");
     expect_csr(12'h006, 32'h0, "unlisted address");
     expect_csr(12'hFFF, 32'h0, "unlisted top address");
-    status = csr_read(8'h11, CSR_STATUS, known);
-    check(known == '1 && status == 32'h10, "STATUS busy with nothing queued");
+    errors = model.errors;
+    void'(csr_read(8'h11, CSR_STATUS, known));
+    check(model.errors == errors + 1, "STATUS read with its CSRR not queued is a model error");
     check(status_read(0, 0, 1'b0) == 32'h10, "STATUS with nothing behind");
     check(status_read(1, 0, 1'b0) == 32'h11, "STATUS with one op behind");
     check(status_read(6, 1, 1'b0) == 32'h16, "STATUS with an op taken in the issue cycle");
