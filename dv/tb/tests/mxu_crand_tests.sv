@@ -16,15 +16,39 @@ package mxu_tb_crand_tests_pkg;
     int bases[base_e];
     int fmts[fmt_e];
 
+    // fault and flush bounds of the drawn configuration, used once c_clean is off
+    bit faulty;
+    int fault_min;  // per 1000 requests
+    int fault_max;
+    int flush_min;  // per 1000 cycles
+    int flush_max;
+    bit faults_both_halves;  // fault rows drawn in rows 0 to 7 and in rows 8 to 15
+
     function new(mxu_tb_env env, string name, int ops);
       super.new(env, name);
       this.ops = ops;
     endfunction
 
+    function void allow_faults(int fault_min, int fault_max, int flush_min, int flush_max,
+                               bit both_halves = 1'b0);
+      faulty             = 1'b1;
+      this.fault_min     = fault_min;
+      this.fault_max     = fault_max;
+      this.flush_min     = flush_min;
+      this.flush_max     = flush_max;
+      faults_both_halves = both_halves;
+      env.cfg.c_clean.constraint_mode(0);
+    endfunction
+
     // KNOBS
     // Each test overrides these with its own constraint modes and inline constraints.
     virtual function bit draw_cfg();
-      return env.cfg.randomize();
+      if (!faulty) return env.cfg.randomize();
+      return env.cfg.randomize() with {
+        fault_per_mille inside {[fault_min : fault_max]};
+        flush_per_mille inside {[flush_min : flush_max]};
+        faults_both_halves -> fault_rows[7:0] != 0 && fault_rows[15:8] != 0;
+      };
     endfunction
 
     virtual function bit draw_op();
@@ -224,16 +248,7 @@ package mxu_tb_crand_tests_pkg;
   class crand_fault_flush_test extends crand_test;
     function new(mxu_tb_env env, string name);
       super.new(env, name, 400);
-      env.cfg.c_clean.constraint_mode(0);
-    endfunction
-
-    virtual function bit draw_cfg();
-      return env.cfg.randomize() with {
-        fault_per_mille inside {[6 : 20]};
-        flush_per_mille inside {[2 : 6]};
-        fault_rows[7:0] != 0;
-        fault_rows[15:8] != 0;
-      };
+      allow_faults(6, 20, 2, 6, 1'b1);
     endfunction
 
     task body();
@@ -251,14 +266,7 @@ package mxu_tb_crand_tests_pkg;
 
     function new(mxu_tb_env env, string name);
       super.new(env, name, 120);
-      env.cfg.c_clean.constraint_mode(0);
-    endfunction
-
-    virtual function bit draw_cfg();
-      return env.cfg.randomize() with {
-        fault_per_mille <= 6;
-        flush_per_mille <= 3;
-      };
+      allow_faults(0, 6, 0, 3);
     endfunction
 
     task reset_now();
@@ -309,14 +317,7 @@ package mxu_tb_crand_tests_pkg;
     function new(mxu_tb_env env, string name);
       super.new(env, name, 400);
       env.item.kind_pct = '{35, 18, 10, 5, 10, 15, 4, 3};
-      env.cfg.c_clean.constraint_mode(0);
-    endfunction
-
-    virtual function bit draw_cfg();
-      return env.cfg.randomize() with {
-        fault_per_mille <= 6;
-        flush_per_mille <= 3;
-      };
+      allow_faults(0, 6, 0, 3);
     endfunction
 
     virtual function bit draw_op();
