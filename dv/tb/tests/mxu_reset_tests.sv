@@ -14,6 +14,9 @@ package mxu_tb_reset_tests_pkg;
   localparam int SLOW_ROW = 9;
   localparam int SLOW_LATENCY = 20;
   localparam int FIRST_KINDS = 4;
+  // The coverage enum of FP32 classes also has a member FP32_SNAN (value 5), and Verilator
+  // takes that one for the bare name without a warning, so the word is named by its package.
+  localparam logic [31:0] SNAN_WORD = mxu_tb_csr_tests_pkg::FP32_SNAN;
 
   // Op offered in the first cycle after reset
   typedef enum int {
@@ -145,7 +148,7 @@ package mxu_tb_reset_tests_pkg;
     // C2 holds 2^24 and signalling NaNs, so the FP MMA sets inexact and invalid.
     function row_data_t flag_row(int r);
       row_data_t d;
-      for (int j = 0; j < WORDS; j++) d[WORD_W*j+:WORD_W] = ((r + j) % 4 == 0) ? FP32_SNAN : FP32_2P24;
+      for (int j = 0; j < WORDS; j++) d[WORD_W*j+:WORD_W] = ((r + j) % 4 == 0) ? SNAN_WORD : FP32_2P24;
       return d;
     endfunction
 
