@@ -26,143 +26,55 @@ package mxu_tb_reset_tests_pkg;
     FIRST_ZERO
   } first_e;
 
-  // RESET AT EVERY CYCLE OF ONE PROGRAM
-  // A fixed program runs from an idle unit and is cut by a reset k cycles after its first
-  // offer, for every k up to its length. The program after each reset starts with one op in
-  // the first cycle out of reset and reloads the tiles of the next round.
-  class reset_sweep_test extends mxu_csr_base_test;
-    int lengths[$];  // reset lengths, used in turn
-    int tally[string];
-    string required[$];  // tallies that must be hit
-    int rounds;
-
+  // SHARED RESET SERVICES
+  // The reset edges, and the program that follows a reset: one op of the given kind in the
+  // first cycle out of reset, every register read, and the LOADs of tiles 0, 1, C0 and C2.
+  virtual class mxu_reset_base_test extends mxu_csr_base_test;
     // set by the monitor
     int reset_start = -1;  // first cycle of the last reset
-    int mma_issue = -1;  // issue cycle of the program's FP MMA
-    int mma_number = -1;
     int first_after = -1;  // first cycle after the last reset
     bit last_rst_n = 1'b1;
 
-    function new(mxu_tb_env env, string name, int reset_lengths[$]);
+    function new(mxu_tb_env env, string name);
       super.new(env, name);
-      lengths = reset_lengths;
-      required = '{
-          "request held across the reset edge",
-          "request taken in the last cycle",
-          "result due in the first reset cycle",
-          "CSRW issued in the last cycle",
-          "fault freeze, trap pending",
-          "trap pulsed, no flush yet",
-          "STORE half sent",
-          "FP MMA in the array",
-          "FP MMA in its drain and rounding",
-          "ready high in a reset cycle",
-          "response in a reset cycle",
-          "flush in a reset cycle",
-          "old response in the first cycle after",
-          "i_mem_idle high in the first cycle after",
-          "i_mem_idle low in the first cycle after",
-          "first op FIRST_CSRR",
-          "first op FIRST_CSRW",
-          "first op FIRST_LOAD",
-          "first op FIRST_ZERO"
-      };
-      foreach (lengths[n]) begin
-        if (lengths[n] >= 2) begin
-          required.push_back("flush in the first cycle after");
-          break;
-        end
-      end
     endfunction
 
-    function void count(string what);
-      if (!tally.exists(what)) tally[what] = 0;
-      tally[what]++;
+    // MONITOR
+    // At a tick the env holds the inputs it drives in the next cycle, and last_rst_n
+    // holds the reset of the cycle that just ended.
+    virtual function void watch_cycle();
     endfunction
 
-    // At a tick the env holds the inputs it drives in the next cycle.
+    virtual function void before_reset();
+    endfunction
+
+    virtual function void in_reset();
+    endfunction
+
+    virtual function void after_reset();
+    endfunction
+
     task monitor();
       forever begin
         @(env.tick);
-        if (env.s_issued_op != null && env.s_issued_op.number == mma_number) begin
-          mma_issue = env.cycle;
-        end
-
-        // last cycle before a reset
+        watch_cycle();
         if (!env.rst_n && last_rst_n) begin
           reset_start = env.cycle + 1;
-          if (env.s_req_valid && env.req_waiting) count("request held across the reset edge");
-          if (env.s_req_valid && !env.req_waiting) count("request taken in the last cycle");
-          if (env.s_issued_op != null && env.s_issued_op.has_result()) begin
-            count("result due in the first reset cycle");
-          end
-          if (env.s_issued_op != null && env.s_issued_op.u.op == OP_CSRW) begin
-            count("CSRW issued in the last cycle");
-          end
-          if (env.s_done_valid) count("done report in the last cycle");
-          if (env.sb.freeze_cycle >= 0 && !env.sb.trap_open) count("fault freeze, trap pending");
-          if (env.sb.trap_open) count("trap pulsed, no flush yet");
-          if (env.lsu.open_q.size() > 0) count("responses outstanding");
-          foreach (env.sb.mem_q[n]) begin
-            if (env.sb.mem_q[n].u.op == OP_STORE && env.sb.mem_q[n].next_row > 0 &&
-                env.sb.mem_q[n].next_row < ROWS) begin
-              count("STORE half sent");
-            end
-          end
-          if (mma_issue >= 0) begin
-            int offset = reset_start - mma_issue;
-            if (offset < STEPS) count("FP MMA reading its operands");
-            else if (offset < SLOT_DRAIN) count("FP MMA in the array");
-            else if (offset < SLOT_VISIBLE) count("FP MMA in its drain and rounding");
-          end
+          before_reset();
         end
-
-        // reset cycles
-        if (!env.rst_n) begin
-          if (env.lsu.ready) count("ready high in a reset cycle");
-          if (env.lsu.rsp_valid) count("response in a reset cycle");
-          if (env.lsu.rsp_valid && env.lsu.rsp.fault) count("faulted response in a reset cycle");
-          if (env.core.valid) count("op offered in a reset cycle");
-          if (env.core.flush) count("flush in a reset cycle");
-        end
-
-        // first cycle after a reset
+        if (!env.rst_n) in_reset();
         if (env.rst_n && !last_rst_n) begin
           first_after = env.cycle + 1;
-          if (env.lsu.rsp_valid) count("old response in the first cycle after");
-          if (env.lsu.idle) count("i_mem_idle high in the first cycle after");
-          else count("i_mem_idle low in the first cycle after");
-          if (env.core.flush) count("flush in the first cycle after");
+          after_reset();
         end
-        // o_idle in reset, which the interface leaves open
-        if (!last_rst_n) count(env.s_idle ? "o_idle high in a reset cycle" : "o_idle low in a reset cycle");
         last_rst_n = env.rst_n;
       end
     endtask
 
     // TILE IMAGES
-    function row_data_t lane0_row(logic [7:0] value);
-      return row_data_t'(value);
-    endfunction
+    pure virtual function void image(ref row_data_t rows[ROWS], input int tile);
 
-    // C2 holds 2^24 and signalling NaNs, so the FP MMA sets inexact and invalid.
-    function row_data_t flag_row(int r);
-      row_data_t d;
-      for (int j = 0; j < WORDS; j++) d[WORD_W*j+:WORD_W] = ((r + j) % 4 == 0) ? SNAN_WORD : FP32_2P24;
-      return d;
-    endfunction
-
-    function void image(ref row_data_t rows[ROWS], int tile);
-      foreach (rows[r]) begin
-        case (tile)
-          0, 1: rows[r] = lane0_row(E4M3_ONE);
-          10: rows[r] = flag_row(r);
-          default: rows[r] = rand_row();
-        endcase
-      end
-    endfunction
-
-    // Writes the images that a round reads and returns their LOADs
+    // Writes the images of tiles 0, 1, C0 and C2 and returns their LOADs
     function void images(ref uop_t loads[$]);
       int tiles[4] = '{0, 1, 8, 10};
       foreach (tiles[n]) begin
@@ -174,21 +86,8 @@ package mxu_tb_reset_tests_pkg;
       end
     endfunction
 
-    // THE PROGRAM
-    function void push_program();
-      env.lsu.add_fault(RESET_FAULT_AREA + FAULT_ROW * ROW_BYTES, 4'd7);
-      env.lsu.latency_once[RESET_FAULT_AREA+SLOW_ROW*ROW_BYTES] = SLOW_LATENCY;
-      void'(env.push(mk_csrw(CSR_CFG, 32'h1)));
-      void'(env.push(mk_csrr(CSR_CFG)));
-      mma_number = env.push(mk_mma(2, 0, 1, FMT_E4M3));
-      void'(env.push(mk_readc(0, 3)));
-      void'(env.push(mk_store(0, RESET_RESULT_AREA)));
-      void'(env.push(mk_load(2, RESET_FAULT_AREA)));
-      void'(env.push(mk_csrr(CSR_FFLAGS)));
-      void'(env.push(mk_readc(2, 7)));
-    endfunction
-
-    // Program after a reset, queued to follow it. Returns the number of its first op.
+    // PROGRAM AFTER A RESET
+    // Queued to follow the next reset. Returns the number of its first op.
     function int push_after(first_e kind, ref int csrs[$]);
       int first;
       uop_t loads[$];
@@ -227,6 +126,144 @@ package mxu_tb_reset_tests_pkg;
           default: expect_csr(csrs[n], '0, '1, label);
         endcase
       end
+    endfunction
+  endclass
+
+  // RESET AT EVERY CYCLE OF ONE PROGRAM
+  // A fixed program runs from an idle unit and is cut by a reset k cycles after its first
+  // offer, for every k up to its length. The program after each reset starts with one op in
+  // the first cycle out of reset and reloads the tiles of the next round.
+  class reset_sweep_test extends mxu_reset_base_test;
+    int lengths[$];  // reset lengths, used in turn
+    int tally[string];
+    string required[$];  // tallies that must be hit
+    int rounds;
+    int mma_issue = -1;  // issue cycle of the program's FP MMA
+    int mma_number = -1;
+
+    function new(mxu_tb_env env, string name, int reset_lengths[$]);
+      super.new(env, name);
+      lengths = reset_lengths;
+      required = '{
+          "request held across the reset edge",
+          "request taken in the last cycle",
+          "result due in the first reset cycle",
+          "CSRW issued in the last cycle",
+          "fault freeze, trap pending",
+          "trap pulsed, no flush yet",
+          "STORE half sent",
+          "FP MMA in the array",
+          "FP MMA in its drain and rounding",
+          "ready high in a reset cycle",
+          "response in a reset cycle",
+          "flush in a reset cycle",
+          "old response in the first cycle after",
+          "i_mem_idle high in the first cycle after",
+          "i_mem_idle low in the first cycle after",
+          "first op FIRST_CSRR",
+          "first op FIRST_CSRW",
+          "first op FIRST_LOAD",
+          "first op FIRST_ZERO"
+      };
+      foreach (lengths[n]) begin
+        if (lengths[n] >= 2) begin
+          required.push_back("flush in the first cycle after");
+          break;
+        end
+      end
+    endfunction
+
+    function void count(string what);
+      if (!tally.exists(what)) tally[what] = 0;
+      tally[what]++;
+    endfunction
+
+    function void watch_cycle();
+      if (env.s_issued_op != null && env.s_issued_op.number == mma_number) begin
+        mma_issue = env.cycle;
+      end
+      // o_idle in reset, which the interface leaves open
+      if (!last_rst_n) begin
+        count(env.s_idle ? "o_idle high in a reset cycle" : "o_idle low in a reset cycle");
+      end
+    endfunction
+
+    function void before_reset();
+      if (env.s_req_valid && env.req_waiting) count("request held across the reset edge");
+      if (env.s_req_valid && !env.req_waiting) count("request taken in the last cycle");
+      if (env.s_issued_op != null && env.s_issued_op.has_result()) begin
+        count("result due in the first reset cycle");
+      end
+      if (env.s_issued_op != null && env.s_issued_op.u.op == OP_CSRW) begin
+        count("CSRW issued in the last cycle");
+      end
+      if (env.s_done_valid) count("done report in the last cycle");
+      if (env.sb.freeze_cycle >= 0 && !env.sb.trap_open) count("fault freeze, trap pending");
+      if (env.sb.trap_open) count("trap pulsed, no flush yet");
+      if (env.lsu.open_q.size() > 0) count("responses outstanding");
+      foreach (env.sb.mem_q[n]) begin
+        if (env.sb.mem_q[n].u.op == OP_STORE && env.sb.mem_q[n].next_row > 0 &&
+            env.sb.mem_q[n].next_row < ROWS) begin
+          count("STORE half sent");
+        end
+      end
+      if (mma_issue >= 0) begin
+        int offset = reset_start - mma_issue;
+        if (offset < STEPS) count("FP MMA reading its operands");
+        else if (offset < SLOT_DRAIN) count("FP MMA in the array");
+        else if (offset < SLOT_VISIBLE) count("FP MMA in its drain and rounding");
+      end
+    endfunction
+
+    function void in_reset();
+      if (env.lsu.ready) count("ready high in a reset cycle");
+      if (env.lsu.rsp_valid) count("response in a reset cycle");
+      if (env.lsu.rsp_valid && env.lsu.rsp.fault) count("faulted response in a reset cycle");
+      if (env.core.valid) count("op offered in a reset cycle");
+      if (env.core.flush) count("flush in a reset cycle");
+    endfunction
+
+    function void after_reset();
+      if (env.lsu.rsp_valid) count("old response in the first cycle after");
+      if (env.lsu.idle) count("i_mem_idle high in the first cycle after");
+      else count("i_mem_idle low in the first cycle after");
+      if (env.core.flush) count("flush in the first cycle after");
+    endfunction
+
+    // TILE IMAGES
+    function row_data_t lane0_row(logic [7:0] value);
+      return row_data_t'(value);
+    endfunction
+
+    // C2 holds 2^24 and signalling NaNs, so the FP MMA sets inexact and invalid.
+    function row_data_t flag_row(int r);
+      row_data_t d;
+      for (int j = 0; j < WORDS; j++) d[WORD_W*j+:WORD_W] = ((r + j) % 4 == 0) ? SNAN_WORD : FP32_2P24;
+      return d;
+    endfunction
+
+    function void image(ref row_data_t rows[ROWS], input int tile);
+      foreach (rows[r]) begin
+        case (tile)
+          0, 1: rows[r] = lane0_row(E4M3_ONE);
+          10: rows[r] = flag_row(r);
+          default: rows[r] = rand_row();
+        endcase
+      end
+    endfunction
+
+    // THE PROGRAM
+    function void push_program();
+      env.lsu.add_fault(RESET_FAULT_AREA + FAULT_ROW * ROW_BYTES, 4'd7);
+      env.lsu.latency_once[RESET_FAULT_AREA+SLOW_ROW*ROW_BYTES] = SLOW_LATENCY;
+      void'(env.push(mk_csrw(CSR_CFG, 32'h1)));
+      void'(env.push(mk_csrr(CSR_CFG)));
+      mma_number = env.push(mk_mma(2, 0, 1, FMT_E4M3));
+      void'(env.push(mk_readc(0, 3)));
+      void'(env.push(mk_store(0, RESET_RESULT_AREA)));
+      void'(env.push(mk_load(2, RESET_FAULT_AREA)));
+      void'(env.push(mk_csrr(CSR_FFLAGS)));
+      void'(env.push(mk_readc(2, 7)));
     endfunction
 
     // ONE ROUND
