@@ -381,6 +381,18 @@ table, and a name that is not in it, or that builds a test of another name, fail
        The test fails unless its rounds hit a request held across the reset edge, a result due in
        the first reset cycle, a fault freeze and an open trap, a half-sent STORE, the MMA in the
        array and in its drain, and old responses in reset and in the first cycle after it
+   * - reset_mma_t1_int8, reset_mma_t1_e4m3, reset_mma_t9_int8, reset_mma_t9_e5m2
+     - an MMA on C0, with a second MMA on C0 and a READC queued behind it, cut by a two-cycle
+       reset from t+1 (the cycle after its issue report) or from t+9, in INT8 and in an FP8
+       format, with CFG and FFLAGS set and, in FP8, a signalling NaN in every row of C0. The
+       program after the reset is offered from its first cycle and starts with a LOAD, a CSRW of
+       CFG, a ZERO or a CSRR of FFLAGS, in the order of the names. It reads every register,
+       loads new images into tiles 0, 1, C0 and C2, runs the same MMA, reads every row of C0,
+       stores C0 and reads FFLAGS
+     - the first op after reset taken in the first cycle after it, no cut op issued, every
+       register at its reset value, no trap or flag from the cut MMA, the first READC behind the
+       new MMA at its t+22, and C0 of the new MMA against the model, which must know every word
+       of it
    * - flush_chain_int8, flush_chain_e4m3
      - two MMAs on C0 offered back to back, run once without a flush and then once for each
        flush cycle from the first offer to four cycles past the second issue, with C0 read back

@@ -163,6 +163,22 @@ module tb_top;
         reset_sweep_test t = new(env, name, '{1});
         return t;
       end
+      "reset_mma_t1_int8": begin
+        reset_mma_test t = new(env, name, 1, FMT_INT8, FIRST_LOAD);
+        return t;
+      end
+      "reset_mma_t1_e4m3": begin
+        reset_mma_test t = new(env, name, 1, FMT_E4M3, FIRST_CSRW);
+        return t;
+      end
+      "reset_mma_t9_int8": begin
+        reset_mma_test t = new(env, name, 9, FMT_INT8, FIRST_ZERO);
+        return t;
+      end
+      "reset_mma_t9_e5m2": begin
+        reset_mma_test t = new(env, name, 9, FMT_E5M2, FIRST_CSRR);
+        return t;
+      end
       default: return null;
     endcase
   endfunction

@@ -1,4 +1,4 @@
-// Top-level tests of reset at every point of a mixed program and of the first cycle after it.
+// Top-level tests of reset at every point of a mixed program and in the middle of an MMA.
 package mxu_tb_reset_tests_pkg;
   import mxu_pkg::*;
   import mxu_ref_pkg::*;
@@ -371,6 +371,142 @@ package mxu_tb_reset_tests_pkg;
         require(tally.exists(required[n]), $sformatf("no round with %s", required[n]));
       end
       $display("%0d rounds, program of %0d cycles", rounds, span);
+    endtask
+  endclass
+
+  // RESET DURING AN MMA
+  // An MMA on C0, with a second MMA on C0 and a READC queued behind it, is cut by a reset
+  // that starts offset cycles after its issue. The program after the reset loads new images
+  // into the same tiles and runs the same MMA again.
+  class reset_mma_test extends mxu_reset_base_test;
+    int offset;  // first reset cycle, counted from the MMA issue
+    fmt_e fmt;
+    first_e kind;
+    bit poison;  // C images carry a signalling NaN in word 0 of every row
+
+    function new(mxu_tb_env env, string name, int offset, fmt_e fmt, first_e kind);
+      super.new(env, name);
+      this.offset = offset;
+      this.fmt    = fmt;
+      this.kind   = kind;
+    endfunction
+
+    function bit fp();
+      return fmt == FMT_E4M3 || fmt == FMT_E5M2;
+    endfunction
+
+    function void image(ref row_data_t rows[ROWS], input int tile);
+      foreach (rows[r]) begin
+        if (tile < N_IN_TILES) begin
+          rows[r] = fp() ? fp_row(0) : rand_row();
+        end else begin
+          rows[r] = fp() ? fp32_row() : rand_row();
+          if (fp() && poison) rows[r][WORD_W-1:0] = SNAN_WORD;
+        end
+      end
+    endfunction
+
+    task body();
+      uop_t loads[$];
+      int csrs[$];
+      int reads[$];
+      int cut[$];
+      int length = 2;
+      int zero;
+      int zero_issue;
+      int queue_latency;
+      int pushed;
+      int planned;
+      int mma;
+      int mma_issue;
+      int first;
+      int again;
+      int fflags;
+      int traps;
+      addr_t stored = RESET_RESULT_AREA + 64'h4000;
+      string what = $sformatf("reset at t+%0d of the %s MMA", offset, fmt.name());
+
+      watch_results();
+      fork
+        monitor();
+      join_none
+
+      // CFG and FFLAGS away from their reset values. In FP the cut MMA would set invalid.
+      poison = 1'b1;
+      images(loads);
+      foreach (loads[n]) void'(env.push(loads[n]));
+      void'(env.push(mk_csrw(CSR_CFG, 32'h1)));
+      void'(env.push(mk_csrw(CSR_FFLAGS, 32'h7)));
+      settle();
+      poison = 1'b0;
+
+      // The reset must be set two cycles ahead, before the issue is seen, so it is placed
+      // from the accept to issue latency of an op on the idle unit.
+      zero = env.push(mk_zero(3));
+      env.wait_issue(zero, zero_issue);
+      queue_latency = zero_issue - env.accept_of[zero];
+      settle();
+
+      // The core offers an op pushed now two cycles later.
+      pushed = env.cycle;
+      planned = pushed + 2 + queue_latency + offset;
+      mma = env.push(mk_mma(0, 0, 1, fmt, 1, 0));
+      cut.push_back(env.push(mk_mma(0, 1, 0, fmt, 0, 1)));
+      cut.push_back(env.push(mk_readc(0, 15)));
+
+      // Program after the reset. Tiles are undefined after reset, so every tile that it
+      // reads is loaded first.
+      first = push_after(kind, csrs);
+      again = env.push_after_reset(mk_mma(0, 0, 1, fmt, 1, 0));
+      for (int r = 0; r < ROWS; r++) reads.push_back(env.push_after_reset(mk_readc(0, r)));
+      void'(env.push_after_reset(mk_store(8, stored)));
+      fflags = env.push_after_reset(mk_csrr(CSR_FFLAGS));
+      traps = env.trap_cycles.size();
+
+      while (env.cycle < planned - 2) env.wait_cycles(1);
+      env.reset_left = length;
+      while (env.cycle < planned + length - 1) env.wait_cycles(1);
+      require(env.core.valid && env.core.offer != null && env.core.offer.number == first,
+              $sformatf("%s: the first op is not offered in the first cycle after reset", what));
+      settle();
+
+      mma_issue = env.issue_of.exists(mma) ? env.issue_of[mma] : -1;
+      $display("%s: MMA issue %0d, reset %0d..%0d, first op taken %0d cycles after reset",
+               what, mma_issue, reset_start, first_after - 1,
+               env.accept_of.exists(first) ? env.accept_of[first] - first_after : -1);
+      require(mma_issue >= 0 && reset_start == mma_issue + offset, $sformatf(
+              "%s: reset began at t+%0d", what, reset_start - mma_issue));
+      require(first_after == planned + length && env.reset_end_cycle == first_after, $sformatf(
+              "%s: reset did not end as planned", what));
+      foreach (cut[n]) begin
+        require(!env.issue_of.exists(cut[n]), $sformatf("%s: a cut op issued", what));
+      end
+      require(env.accept_of.exists(first) && env.accept_of[first] == first_after, $sformatf(
+              "%s: the first op after reset was not taken in the first cycle after it", what));
+      require(env.trap_cycles.size() == traps, $sformatf("%s: trap after reset", what));
+      expect_after(kind, first, csrs, what);
+
+      // The comparisons mean something only when the model knows every word.
+      for (int r = 0; r < ROWS; r++) begin
+        row_data_t data;
+        row_data_t known;
+        void'(env.model.get_row_mask(N_IN_TILES, r, known));
+        require(known == '1, $sformatf("%s: the model does not know C0 row %0d", what, r));
+        require(result_of(reads[r], data), $sformatf(
+                "%s: no READC result for C0 row %0d", what, r));
+        void'(env.model.mem_read_mask(stored + addr_t'(r * ROW_BYTES), known));
+        require(known == '1, $sformatf("%s: the model does not know stored row %0d", what, r));
+      end
+      require(env.issue_of.exists(again) && env.issue_of.exists(reads[0]) &&
+              env.issue_of[reads[0]] - env.issue_of[again] == SLOT_VISIBLE, $sformatf(
+              "%s: READC of C0 right behind the MMA after reset did not issue at t+%0d",
+              what,
+              SLOT_VISIBLE
+              ));
+      if (!fp()) expect_csr(fflags, '0, '1, {what, ", FFLAGS after the INT MMA"});
+      else expect_csr(fflags, '0, 32'h4, {what, ", FFLAGS invalid after the FP MMA"});
+      env.sb.compare_memory();
+      require_compared(ROWS);
     endtask
   endclass
 
