@@ -292,9 +292,11 @@ table, and a name that is not in it, or that builds a test of another name, fail
        the unit
      - FP8 products, exact sums, rounding, special values and flags
    * - fp_gating, fp_format_switch
-     - a zero first K-slice after a non-zero FP op with gating off and on, and INT to FP to INT on
-       one C in the middle of a chain
-     - identical results and timing with gating, chain breaks on a format change
+     - a zero first K-slice after a non-zero FP op, run once with gating off and once with it on
+       (fp_gating), and INT to FP to INT on one C in the middle of a chain
+     - identical results and timing with gating (the READC data, the issue cycle of every MMA and
+       READC and every result cycle, counted from the first MMA of each run), chain breaks on a
+       format change
    * - csr_reset, csr_access, csr_fflags, csr_order
      - register values after reset, access to every register and read-only field, sticky flags,
        and CSR ops behind older work

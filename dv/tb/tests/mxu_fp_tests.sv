@@ -273,8 +273,16 @@ package mxu_tb_fp_tests_pkg;
       super.new(env, "fp_gating");
     endfunction
 
-    // One pass over both FP formats, returning the MMA numbers and the READC numbers
-    task gating_pass(bit gate, ref int mmas[$], ref int reads[$]);
+    function int issue_offset(int number, int start);
+      return env.issue_of.exists(number) ? env.issue_of[number] - start : -1;
+    endfunction
+
+    // One pass over both FP formats, returning the MMA numbers and the READC numbers, and
+    // the issue cycle of every MMA and READC and every result cycle, counted from the
+    // issue of the first MMA
+    task gating_pass(bit gate, ref int mmas[$], ref int reads[$], ref int issues[$],
+                     ref int reports[$]);
+      int start;
       void'(env.push(mk_csrw(CSR_CFG, csr_data_t'(gate))));
       for (int c = 0; c < N_C_TILES; c++) void'(env.push(mk_zero(c)));
       settle();
@@ -288,6 +296,11 @@ package mxu_tb_fp_tests_pkg;
       end
       for (int c = 0; c < N_C_TILES; c++) read_all(c, reads);
       settle();
+
+      start = env.issue_of.exists(mmas[0]) ? env.issue_of[mmas[0]] : env.cycle;
+      foreach (mmas[n]) issues.push_back(issue_offset(mmas[n], start));
+      foreach (reads[n]) issues.push_back(issue_offset(reads[n], start));
+      foreach (results_at[cycle]) if (cycle >= start) reports.push_back(cycle - start);
     endtask
 
     task body();
@@ -296,8 +309,10 @@ package mxu_tb_fp_tests_pkg;
       int mmas_on[$];
       int reads_off[$];
       int reads_on[$];
-      int gaps_off[$];
-      int gaps_on[$];
+      int issues_off[$];
+      int issues_on[$];
+      int reports_off[$];
+      int reports_on[$];
 
       watch_results();
       foreach (rows[r]) begin
@@ -316,15 +331,25 @@ package mxu_tb_fp_tests_pkg;
       load_rows(7, FP_TILE_AREA + 64'h7000, rows);
       settle();
 
-      gating_pass(1'b0, mmas_off, reads_off);
-      gating_pass(1'b1, mmas_on, reads_on);
+      gating_pass(1'b0, mmas_off, reads_off, issues_off, reports_off);
+      gating_pass(1'b1, mmas_on, reads_on, issues_on, reports_on);
       require_gaps(mmas_off, "gating off");
       require_gaps(mmas_on, "gating on");
-      for (int n = 1; n < mmas_off.size(); n++) begin
-        gaps_off.push_back(env.issue_of[mmas_off[n]] - env.issue_of[mmas_off[n-1]]);
-        gaps_on.push_back(env.issue_of[mmas_on[n]] - env.issue_of[mmas_on[n-1]]);
+
+      // cycle counts equal with gating on and off
+      require(reports_off.size() == reads_off.size(), $sformatf(
+              "gating off: %0d result cycles for %0d READCs",
+              reports_off.size(),
+              reads_off.size()
+              ));
+      foreach (issues_off[n]) begin
+        require(issues_off[n] >= 0 && issues_on[n] == issues_off[n], $sformatf(
+                "op %0d of the pass issued at +%0d with gating off and at +%0d with gating on",
+                n, issues_off[n], issues_on[n]));
       end
-      require(gaps_off == gaps_on, "MMA issue timing differs with gating on");
+      require(reports_on == reports_off, "result cycles differ with gating on");
+      $display("gating off and on: %0d issue cycles and %0d result cycles compared",
+               issues_off.size(), reports_off.size());
 
       // results equal with gating on and off, besides the model comparison
       foreach (reads_off[n]) begin
