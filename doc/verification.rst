@@ -42,9 +42,10 @@ as a second thread that pushes micro-ops and waits on the loop.
   From the responses it computes the fault, restart row and cause that the done report must
   carry. Results are due exactly one cycle after the issue of their READC or CSRR and
   are compared on the bytes the model knows. The model also counts the ops accepted at the core
-  port less those reported issued or flushed, and it gives a STATUS read the count at the end
-  of the CSRR's issue cycle, with busy set and freeze clear. Every bit of a STATUS read is
-  compared. At the end of each test every tile is stored to
+  port less those reported issued or flushed, and it gives a STATUS read the count as it stood
+  at the start of the CSRR's issue cycle, less the CSRR itself, with busy set and freeze clear.
+  The CSRR must be in that count, so a read that finds none is a model error and fails the
+  test. Every bit of a STATUS read is compared. At the end of each test every tile is stored to
   memory and FFLAGS is read, and every memory row written by the test or the unit is compared
   with the model.
 - The coverage object ``mxu_tb_cov`` samples the covergroups of the test plan. The scoreboard
@@ -291,9 +292,11 @@ table, and a name that is not in it, or that builds a test of another name, fail
        the unit
      - FP8 products, exact sums, rounding, special values and flags
    * - fp_gating, fp_format_switch
-     - a zero first K-slice after a non-zero FP op with gating off and on, and INT to FP to INT on
-       one C in the middle of a chain
-     - identical results and timing with gating, chain breaks on a format change
+     - a zero first K-slice after a non-zero FP op, run once with gating off and once with it on
+       (fp_gating), and INT to FP to INT on one C in the middle of a chain
+     - identical results and timing with gating (the READC data, the issue cycle of every MMA and
+       READC and every result cycle, counted from the first MMA of each run), chain breaks on a
+       format change
    * - csr_reset, csr_access, csr_fflags, csr_order
      - register values after reset, access to every register and read-only field, sticky flags,
        and CSR ops behind older work
@@ -380,6 +383,18 @@ table, and a name that is not in it, or that builds a test of another name, fail
        The test fails unless its rounds hit a request held across the reset edge, a result due in
        the first reset cycle, a fault freeze and an open trap, a half-sent STORE, the MMA in the
        array and in its drain, and old responses in reset and in the first cycle after it
+   * - reset_mma_t1_int8, reset_mma_t1_e4m3, reset_mma_t9_int8, reset_mma_t9_e5m2
+     - an MMA on C0, with a second MMA on C0 and a READC queued behind it, cut by a two-cycle
+       reset from t+1 (the cycle after its issue report) or from t+9, in INT8 and in an FP8
+       format, with CFG and FFLAGS set and, in FP8, a signalling NaN in every row of C0. The
+       program after the reset is offered from its first cycle and starts with a LOAD, a CSRW of
+       CFG, a ZERO or a CSRR of FFLAGS, in the order of the names. It reads every register,
+       loads new images into tiles 0, 1, C0 and C2, runs the same MMA, reads every row of C0,
+       stores C0 and reads FFLAGS
+     - the first op after reset taken in the first cycle after it, no cut op issued, every
+       register at its reset value, no trap or flag from the cut MMA, the first READC behind the
+       new MMA at its t+22, and C0 of the new MMA against the model, which must know every word
+       of it
    * - flush_chain_int8, flush_chain_e4m3
      - two MMAs on C0 offered back to back, run once without a flush and then once for each
        flush cycle from the first offer to four cycles past the second issue, with C0 read back
@@ -649,6 +664,15 @@ Note that busy counts 16 cycles for each MMA over the span from the first MMA is
 after the last. In dbuf_stream the LOAD of the next A tile may only start at t+15 of the MMA that
 last read it, and it must complete before the next MMA on that tile, so two buffers hold the array
 near half busy.
+
+The four reset_mma runs, the cycle comparison of fp_gating and the STATUS model error came after
+that run. We ran the whole test list with them at the listed seeds, without coverage and two
+runs at a time (``JOBS=2``), after the operand registers moved into ``mxu_arr``. All 74
+top-level runs and seven of the nine unit testbenches passed. ``tb_arr`` and ``tb_fpal`` did not
+build, because they still connect ``mxu_unpk`` and ``mxu_arr`` by the ports from before the
+move. No coverage data was taken in that run. At their listed seeds, crand_fault_flush,
+crand_reset and crand_status draw the same configurations and ops as before their fault and
+flush bounds moved into ``crand_test``.
 
 The power-on cycle is exempt from the check that report outputs are low in reset, because no
 state exists before the first reset. Every later reset is checked from its first cycle.
