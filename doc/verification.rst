@@ -741,8 +741,11 @@ agrees. A failed, undecided or timed-out task, a crash, or a task that leaves no
 target. Every sby process (a prove task runs two, base case and induction) takes one job
 slot. The slots are ``FORMAL_JOBS`` (every core by default) when the target runs alone, and the
 caller's under ``make -j``. When every slot is taken, the induction of a task waits for its base
-case to end, so on a full machine a prove task takes the sum of the two. Each task has a limit of
-900 seconds (``FORMAL_TIMEOUT``), and ``PROOFS`` selects tasks by name.
+case to end, so on a full machine a prove task takes the sum of the two. An array task has a limit
+of 1,200 seconds and a sequencer task 900 seconds (the sby files, and ``FORMAL_TIMEOUT`` for the
+wall clock around them), and ``PROOFS`` selects tasks by name. The array limit was raised from
+900 seconds when the operand registers moved into mxu_arr, because the drain proofs then took
+about a fifth longer.
 
 Both harnesses are reduced builds that keep 16 steps an op. The sequencer harness builds
 ``mxu_seq`` at ROWS = 2. It drives the core port freely and passes on a load-store completion or a

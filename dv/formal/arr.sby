@@ -21,7 +21,7 @@ drain_cover
 stage_cover
 
 [options]
-timeout 900
+timeout 1200
 multiclock on
 prove: mode prove
 prove: depth 6

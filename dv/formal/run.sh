@@ -8,7 +8,7 @@ root=$(cd "$here/../.." && pwd)
 # The long tasks come first, so that the short ones fill in behind them.
 proofs=${*:-arr:drain_cover arr:drainfp0 arr:drainfp1 arr:drain0 arr:drain1 seq:cover arr:fp00 arr:fp01 arr:fp10 arr:fp11 arr:cell00 arr:cell01 arr:cell10 arr:cell11 seq:order_prove arr:pe_prove arr:csa_prove seq:slots_prove seq:queue_prove arr:idle arr:operands arr:controls arr:stage_cover arr:cover}
 jobs=${FORMAL_JOBS:-$(nproc)}
-limit=${FORMAL_TIMEOUT:-900}
+limit=${FORMAL_TIMEOUT:-1200}
 export here out limit
 mkdir -p "$out"
 rm -f "$out"/*.result
