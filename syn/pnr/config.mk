@@ -135,8 +135,12 @@ ifeq ($(MXU_UNIT),mxu_arr)
   MXU_ARR_MARGIN ?= 10
   MXU_PE_SIZE := $(shell awk '/^ *SIZE /{ print $$2, $$4; exit }' \
     $(call MXU_LEAF_RESULTS,mxu_pe)/mxu_pe.lef 2>/dev/null)
-  MXU_ARR_CORE := $(shell echo $(MXU_PE_SIZE) | awk '{ printf "%.3f %.3f", \
-    $(MXU_SIZE) * ($$1 + $(MXU_ARR_GAP)), $(MXU_SIZE) * ($$2 + $(MXU_ARR_GAP)) }')
+  # The pitch is rounded up to the steps of syn/pnr/arr_grid.tcl, and one more step on each
+  # axis leaves room for rounding the first origin.
+  MXU_ARR_CORE := $(shell echo $(MXU_PE_SIZE) | awk '{ \
+    x = 0.108 * int(($$1 + $(MXU_ARR_GAP)) / 0.108 + 0.999); \
+    y = 2.16 * int(($$2 + $(MXU_ARR_GAP)) / 2.16 + 0.999); \
+    printf "%.3f %.3f", $(MXU_SIZE) * x + 0.108, $(MXU_SIZE) * y + 2.16 }')
   export DIE_AREA  = 0 0 $(shell echo $(MXU_ARR_CORE) | awk '{ printf "%.3f %.3f", \
     $$1 + 2 * $(MXU_ARR_MARGIN), $$2 + 2 * $(MXU_ARR_MARGIN) }')
   export CORE_AREA = $(MXU_ARR_MARGIN) $(MXU_ARR_MARGIN) $(shell echo $(MXU_ARR_CORE) | awk \
