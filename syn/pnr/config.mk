@@ -56,7 +56,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(subst _WC.lib,_BC.lib,$(ADDITIONAL_
 # The leaves and the array put each bus on the edge that faces it (syn/pnr/pins.tcl). The
 # array's B operands come in at the top, so the broadcast into the far row runs down one
 # column and not across the core.
-ifneq ($(filter $(MXU_UNIT),mxu_pe mxu_res_lane mxu_arr),)
+ifneq ($(filter $(MXU_UNIT),mxu_pe mxu_res_lane mxu_arr mxu_res),)
   export PRE_IO_PLACEMENT_TCL = $(MXU_ROOT)/syn/pnr/pins.tcl
 endif
 
@@ -66,8 +66,8 @@ MXU_UTILIZATION_mxu_pe       = 35
 MXU_UTILIZATION_mxu_res_lane = 35
 MXU_DENSITY_mxu_pe           = 0.45
 MXU_DENSITY_mxu_res_lane     = 0.45
-# mxu_arr takes its die from its grid of leaves (ARRAY GRID below).
-ifneq ($(MXU_UNIT),mxu_arr)
+# mxu_arr and mxu_res take their die from their grid of leaves (LEAF GRID below).
+ifeq ($(filter $(MXU_UNIT),mxu_arr mxu_res),)
   export CORE_UTILIZATION ?= $(or $(MXU_UTILIZATION_$(MXU_UNIT)),40)
 endif
 export PLACE_DENSITY    ?= $(or $(MXU_DENSITY_$(MXU_UNIT)),0.60)
@@ -123,31 +123,44 @@ ifneq ($(MXU_LEAVES),)
   export MACRO_PLACE_HALO = 8 8
 endif
 
-# ARRAY GRID
-# The cells of mxu_arr sit on a grid (syn/pnr/arr_grid.tcl) with a channel of MXU_ARR_GAP
-# between neighbours for the drain and operand registers and the repeaters, and the die is
-# the grid plus a margin for the entries. After global placement each operand register
-# moves to the middle of its line (syn/pnr/arr_registers.tcl). The top edge takes the B
-# operands and half of the drain buses, more pins than one layer holds, so the vertical
-# pins use M5 and M7.
+# LEAF GRID
+# mxu_arr and mxu_res place their leaves on a grid (syn/pnr/grid.tcl) with a channel of
+# MXU_GRID_GAP between neighbours for the parent's own cells and repeaters, and take their die
+# from it plus a margin for the pins. mxu_res opens a band of MXU_GRID_BAND between its two
+# halves for the C tiles, so that its standard-cell rows cover little more than its cells. The
+# pitch is rounded up to the steps of the grid script, and one more step on each axis leaves
+# room for rounding the first origin.
+ifneq ($(filter $(MXU_UNIT),mxu_arr mxu_res),)
+  MXU_GRID_GAP    ?= 8
+  MXU_GRID_MARGIN_mxu_arr = 10
+  MXU_GRID_MARGIN_mxu_res = 2
+  MXU_GRID_MARGIN ?= $(MXU_GRID_MARGIN_$(MXU_UNIT))
+  MXU_GRID_BAND_mxu_arr = 0
+  MXU_GRID_BAND_mxu_res = 30
+  MXU_GRID_BAND ?= $(MXU_GRID_BAND_$(MXU_UNIT))
+  MXU_GRID_ROWS_mxu_arr = $(MXU_SIZE)
+  MXU_GRID_ROWS_mxu_res = $(MXU_SIZE)/2
+  MXU_LEAF_SIZE := $(shell awk '/^ *SIZE /{ print $$2, $$4; exit }' \
+    $(call MXU_LEAF_RESULTS,$(MXU_LEAVES))/$(MXU_LEAVES).lef 2>/dev/null)
+  MXU_GRID_CORE := $(shell echo $(MXU_LEAF_SIZE) | awk '{ \
+    x = 0.108 * int(($$1 + $(MXU_GRID_GAP)) / 0.108 + 0.999); \
+    y = 2.16 * int(($$2 + $(MXU_GRID_GAP)) / 2.16 + 0.999); \
+    printf "%.3f %.3f", $(MXU_SIZE) * x + 0.108, \
+      ($(MXU_GRID_ROWS_$(MXU_UNIT))) * y + 2.16 * int($(MXU_GRID_BAND) / 2.16 + 0.999) + 2.16 }')
+  export DIE_AREA  = 0 0 $(shell echo $(MXU_GRID_CORE) | awk '{ printf "%.3f %.3f", \
+    $$1 + 2 * $(MXU_GRID_MARGIN), $$2 + 2 * $(MXU_GRID_MARGIN) }')
+  export CORE_AREA = $(MXU_GRID_MARGIN) $(MXU_GRID_MARGIN) $(shell echo $(MXU_GRID_CORE) | awk \
+    '{ printf "%.3f %.3f", $$1 + $(MXU_GRID_MARGIN), $$2 + $(MXU_GRID_MARGIN) }')
+  export MXU_GRID_GAP MXU_GRID_BAND
+  export MACRO_PLACEMENT_TCL = $(MXU_ROOT)/syn/pnr/grid.tcl
+  export MACRO_PLACE_HALO    = 2 2
+endif
+
+# ARRAY OPERANDS
+# After global placement each operand register of mxu_arr moves to the middle of its line
+# (syn/pnr/arr_registers.tcl). The top edge takes the B operands and half of the drain buses,
+# more pins than one layer holds, so the vertical pins use M5 and M7.
 ifeq ($(MXU_UNIT),mxu_arr)
-  MXU_ARR_GAP    ?= 8
-  MXU_ARR_MARGIN ?= 10
-  MXU_PE_SIZE := $(shell awk '/^ *SIZE /{ print $$2, $$4; exit }' \
-    $(call MXU_LEAF_RESULTS,mxu_pe)/mxu_pe.lef 2>/dev/null)
-  # The pitch is rounded up to the steps of syn/pnr/arr_grid.tcl, and one more step on each
-  # axis leaves room for rounding the first origin.
-  MXU_ARR_CORE := $(shell echo $(MXU_PE_SIZE) | awk '{ \
-    x = 0.108 * int(($$1 + $(MXU_ARR_GAP)) / 0.108 + 0.999); \
-    y = 2.16 * int(($$2 + $(MXU_ARR_GAP)) / 2.16 + 0.999); \
-    printf "%.3f %.3f", $(MXU_SIZE) * x + 0.108, $(MXU_SIZE) * y + 2.16 }')
-  export DIE_AREA  = 0 0 $(shell echo $(MXU_ARR_CORE) | awk '{ printf "%.3f %.3f", \
-    $$1 + 2 * $(MXU_ARR_MARGIN), $$2 + 2 * $(MXU_ARR_MARGIN) }')
-  export CORE_AREA = $(MXU_ARR_MARGIN) $(MXU_ARR_MARGIN) $(shell echo $(MXU_ARR_CORE) | awk \
-    '{ printf "%.3f %.3f", $$1 + $(MXU_ARR_MARGIN), $$2 + $(MXU_ARR_MARGIN) }')
-  export MXU_ARR_GAP
-  export MACRO_PLACEMENT_TCL  = $(MXU_ROOT)/syn/pnr/arr_grid.tcl
   export POST_GLOBAL_PLACE_TCL = $(MXU_ROOT)/syn/pnr/arr_registers.tcl
-  export MACRO_PLACE_HALO     = 2 2
-  export IO_PLACER_V          = M5 M7
+  export IO_PLACER_V           = M5 M7
 endif

@@ -63,6 +63,16 @@ switch $::env(DESIGN_NAME) {
       top [concat [port_bits $ports {i_b_opnd}] [lower_half $drain_bits]] \
       bottom [concat [upper_half $drain_bits] [port_bits $ports {o_arr_ctl}]]]
   }
+  mxu_res {
+    # Each half's drain buses come in at the edge where its lanes sit, the lower pairs at the
+    # top and the rest at the bottom, and the tile ports and controls at the sides.
+    set drain_bits [port_bits $ports {i_drain_bus}]
+    set edges [dict create \
+      top [lower_half $drain_bits] \
+      bottom [upper_half $drain_bits] \
+      left [port_bits $ports {i_clk i_rst_n i_arr_ctl i_drain_next i_czero i_crow_rd i_crow_wr}] \
+      right [port_bits $ports {o_crow_rd_data o_fflags_set}]]
+  }
   default {
     error "pins: no pin sides for $::env(DESIGN_NAME)"
   }
