@@ -43,8 +43,7 @@ foreach line [lrange $lines $first+1 end] {
 # PATHS
 # Each group reports its worst WC setup path. Its wire delay runs from the first data pin
 # (a port or a register output) to the end pin, and its rate is that delay over the
-# Manhattan distance between them, so it includes repeaters, pin loads and detours. The
-# global-route guides of the nets on the path give the length on each layer.
+# Manhattan distance between them, so it includes repeaters, pin loads and detours.
 proc pin_xy { pin } {
   set iterm [sta::sta_to_db_pin $pin]
   if { $iterm ne "NULL" } {
@@ -56,6 +55,16 @@ proc pin_xy { pin } {
   return [list [expr { ([$box xMin] + [$box xMax]) / 2 }] [expr { ([$box yMin] + [$box yMax]) / 2 }]]
 }
 
+proc is_start { pin } {
+  set iterm [sta::sta_to_db_pin $pin]
+  if { $iterm eq "NULL" } {
+    return [expr { [llength [get_ports -quiet [get_full_name $pin]]] > 0 }]
+  }
+  set master [[$iterm getInst] getMaster]
+  return [expr { [$iterm getIoType] eq "OUTPUT" && ([$master isSequential] || [$master isBlock]) }]
+}
+
+# Pin properties come in the time unit of the libraries, ps.
 proc pin_arrival { pin } {
   set rise [get_property $pin arrival_max_rise]
   set fall [get_property $pin arrival_max_fall]
@@ -69,41 +78,33 @@ proc report_group { out paths_file label ends_args } {
     error "arr_report: no path for $label"
   }
   set end [lindex $ends 0]
-  set pins [[$end path] pins]
-  # The list runs from the end pin back to the start, and a register start adds its clock pin.
-  set pins [lreverse $pins]
-  set start [lindex $pins 0]
-  if { [get_property $start direction] eq "input" &&
-    [llength [get_ports -quiet [get_full_name $start]]] == 0 } {
-    set start [lindex $pins 1]
+  # A later property query can update the timer and free the path, so read it all first.
+  set slack [expr { 1e12 * [$end slack] }]
+  set arrival [expr { 1e12 * [$end data_arrival_time] }]
+  # The path lists its pins from the end back through the launching clock tree. Its data
+  # part starts at a port or at the output of a register or leaf.
+  set pins {}
+  set start ""
+  foreach pin [[$end path] pins] {
+    lappend pins $pin
+    if { [llength $pins] > 1 && [is_start $pin] } {
+      set start $pin
+      break
+    }
   }
-  set stop [lindex $pins end]
+  if { $start eq "" } {
+    error "arr_report: no start pin on the path for $label"
+  }
+  set stop [lindex $pins 0]
   lassign [pin_xy $start] x0 y0
   lassign [pin_xy $stop] x1 y1
   set distance [expr { (abs($x1 - $x0) + abs($y1 - $y0)) / double($dbu) }]
-  set delay [expr { 1e12 * ([$end data_arrival_time] - [pin_arrival $start]) }]
+  set delay [expr { $arrival - [pin_arrival $start] }]
   set rate [expr { $distance > 0 ? $delay / $distance : 0 }]
 
-  set lengths [dict create]
-  set nets {}
-  foreach pin $pins {
-    set net [sta::sta_to_db_net [get_nets -of_objects $pin]]
-    if { $net ne "NULL" && [lsearch -exact $nets $net] < 0 } {
-      lappend nets $net
-      foreach guide [$net getGuides] {
-        set box [$guide getBox]
-        dict incr lengths [[$guide getLayer] getName] [expr { max([$box dx], [$box dy]) }]
-      }
-    }
-  }
-  set layers {}
-  foreach layer [lsort [dict keys $lengths]] {
-    lappend layers [format "%s %.0f" $layer [expr { double([dict get $lengths $layer]) / $dbu }]]
-  }
   puts $out [format "%s: slack %.1f ps, %s -> %s, %.1f um, wire %.1f ps, %.2f ns/mm" $label \
-    [expr { 1e12 * [$end slack] }] [get_full_name $start] [get_full_name $stop] $distance \
+    $slack [get_full_name $start] [get_full_name $stop] $distance \
     $delay $rate]
-  puts $out "  guide length by layer (um): [join $layers {, }]"
   report_checks {*}$ends_args -path_delay max -scenes WC -format full_clock_expanded \
     >> $paths_file
 }
