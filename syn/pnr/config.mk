@@ -164,3 +164,11 @@ ifeq ($(MXU_UNIT),mxu_arr)
   export POST_GLOBAL_PLACE_TCL = $(MXU_ROOT)/syn/pnr/arr_registers.tcl
   export IO_PLACER_V           = M5 M7
 endif
+
+# At full size the array's cells sit in 4 um channels between 256 leaves, and the cell
+# inflation of the routability and timing modes of global placement stopped it converging,
+# so it places by wirelength alone and the repair after placement buffers the long nets.
+ifeq ($(MXU_UNIT)_$(MXU_SIZE),mxu_arr_16)
+  export GPL_ROUTABILITY_DRIVEN = 0
+  export GPL_TIMING_DRIVEN      = 0
+endif
