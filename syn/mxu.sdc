@@ -76,14 +76,14 @@ set_input_delay -clock port_clock -min 25 $response_inputs
 # OPERAND DECODE CYCLE
 # The tile file read, the decode in mxu_unpk and the wire to the operand registers in
 # mxu_arr share t+1 with no register between them (Timing budgets in the specification).
-# mxu_trf gives its slices out 450 ps after the clock, mxu_unpk takes 50 ps of wire and
-# 1,100 ps of decode, and mxu_arr has the remaining 900 ps to its registers.
+# mxu_trf gives its slices out 500 ps after the clock, mxu_unpk takes 50 ps of wire and
+# 1,050 ps of decode, and mxu_arr has the remaining 900 ps to its registers.
 set slice_outputs [get_ports -quiet {o_a_slice o_b_slice}]
-set_output_delay -clock port_clock -max [expr {$clock_period - 450}] $slice_outputs
+set_output_delay -clock port_clock -max [expr {$clock_period - 500}] $slice_outputs
 set_output_delay -clock port_clock -min 0 $slice_outputs
 
 set decode_inputs [get_ports -quiet {i_a_slice i_b_slice}]
-set_input_delay -clock port_clock -max 500 $decode_inputs
+set_input_delay -clock port_clock -max 550 $decode_inputs
 set_input_delay -clock port_clock -min 25 $decode_inputs
 
 set decode_outputs [get_ports -quiet {o_pe_ctl o_a_opnd o_b_opnd}]
