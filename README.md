@@ -64,10 +64,11 @@ run, coverage check, proof task and mutant.
 | make coverage | the runs of make test built with line and user coverage, failing on a failed test, on less than 90% of the lines or branches of rtl/, or on a cover point of the test plan that is neither hit nor waived |
 | make elab | Yosys reads the design at 4x4 and 2x2 and checks for latches, loops, undriven and multiply driven nets |
 | make formal | SymbiYosys proofs at a 2x2 array, and the same properties as concurrent assertions in Verilator |
-| make mutants | the 30 one-line RTL faults of dv/mutants/mutants.tsv against their unit tests, and the proof of the waived row |
+| make mutants | the 32 one-line RTL faults of dv/mutants/mutants.tsv against their unit tests, and the proof of the waived row |
 | make model | the two Murphi models (needs the Debian package rumur), outside CI |
 | make synth | full-size synthesis for ASAP7 and OpenSTA at the slow corner, outside CI |
 | make pnr | routed layout unit by unit at a 4x4 array in the OpenROAD flow for ASAP7, then make gl, outside CI |
+| make arr_full | mxu_arr at full size through global routing, with its wire figures, outside CI |
 | make gl | the 4x4 netlist from unknown state in Icarus with one INT8 tile multiply, outside CI |
 
 .ci/run calls `make -k -j N --output-sync=target ci`, where N is the number of cores. The five
@@ -144,11 +145,13 @@ the Formal proofs section of the verification plan.
 runs the row's unit testbench from that copy. The array and result-stage testbenches are built at a
 4x4 array and the C++ at -O0, and the builds share the target's job slots. Every catching test must
 first pass on an unmutated copy built the same way. A build error or a run past its wall-clock limit
-is no kill. The table is unchanged since it was committed, and the old text of every row is still in
-the RTL. The m28 row changes `<` to `<=` in the C shift clamp of mxu_res_lane, where both branches
+is no kill. Rows were only added to the table after it was committed, and the old text of every row is still
+in the RTL. When the operand registers moved into mxu_arr, the script drew three more rows on
+that file by the same rule (m32 to m34). m33 cut an index in half and did not build, so it left
+the table. The m28 row changes `<` to `<=` in the C shift clamp of mxu_res_lane, where both branches
 give a shift of 0 at the boundary. It is waived in dv/mutants/waivers.tsv, and its Yosys proof
 (dv/mutants/m28_equiv.ys, equiv_make, equiv_simple and equiv_induct) runs in every `make mutants`
-and fails the target if a cell stays unproven. The drawing rule of dv/mutants/draw.sh puts 15 rows
+and fails the target if a cell stays unproven. The drawing rule of dv/mutants/draw.sh put the first 15 rows
 in control logic and 15 in the datapath by file and keyword. Read line by line, m10 (the row address
 adder), m12 (an ID field shift) and m14 (a rotator mux, which the rule counts as control because the
 word stage contains tag) are datapath, and m20 (a side-register enable) is control, so by that
@@ -283,8 +286,6 @@ The block has these open items. No test in the suite fails, and the known-issues
   are estimates. No run checks them, because `make synth` has no wires and the 4x4 layout has one
   pair per half, next to its edge. The far pairs' buses must take M7, because on M5 the path would
   use 490 ps of its 500 ps budget.
-- The clock gate of the drain registers saves power only. A copy loaded in every cycle behaves the
-  same, because beat 1 always follows the drain cycle, so no test or proof can tell them apart.
 - The FP32 overflow flag is never set, because no sum of 64 FP8 products can overflow a finite
   FP32 C (see the Arithmetic section of the interface document).
 - `i_mem_req_ready` drives the request register enable and the context updates directly. It is
@@ -293,12 +294,17 @@ The block has these open items. No test in the suite fails, and the known-issues
 - The lane and placement lemmas under the carry-save proofs are checked by exhaustive simulation
   of the harness rather than by a solver.
 - Every proved property stands as a concurrent assertion in the RTL (in mxu_seq_queue, mxu_pe,
-  mxu_arr and mxu_seq_checker, which is bound into mxu_seq) and so runs in every test, except the 3:2
-  level lemma of the window tree (`f_csa_exact`). Its twin `s_csa_exact` runs only in the
-  Verilator simulation of the array harness, because it states the sum of free rows that the
-  design never feeds on its own.
-- The 2x2 build (one row pair, one empty result half) is linted and elaborated in CI and proved by
-  make formal at the array, but tb_arr and tb_res at 2x2 were run by hand only.
+  mxu_arr and mxu_seq_checker, which is bound into mxu_seq) and so runs in every test, except three.
+  The 3:2 level lemma of the window tree (`f_csa_exact`) states the sum of free rows that the
+  design never feeds on its own. The step controls being low from reset to the first step
+  (`f_controls_reset`) falls in the reset cycles that the RTL assertions leave out. The FP side
+  data holding in an idle cell (part of `f_idle_holds`) has no RTL assertion. Their twins run only
+  in the Verilator simulation of the array harness, and the array unit testbench also checks the
+  controls after reset.
+- No mutant reaches the registers that moved into mxu_arr (the step-control copies, the op
+  register and the operand registers). The fixed operator list has no fault for a plain register
+  assignment or a reset to '0, so the draw found no eligible line there. They are covered by the
+  array unit testbench, the array proofs and the RTL assertions.
 - The synthesis flop mapping overstates sequential area, and the macro pin polarities of the
   fakeregfile wrapper are assumed from the Liberty file, which has no function.
 - The FP vectors and the reference model share no code. The generator decodes FP8 with ml-dtypes,
