@@ -22,11 +22,14 @@ read_sdc syn/mxu.sdc
 set_false_path -from [get_ports -quiet i_rst_n]
 
 # PATH GROUPS
+# mxu_unpk has no register, so it has the in2out group only.
 set data_inputs [all_inputs -no_clocks]
-group_path -name in2reg -from $data_inputs -to [all_registers]
-group_path -name reg2out -from [all_registers] -to [all_outputs]
+if {[llength [all_registers]] > 0} {
+  group_path -name in2reg -from $data_inputs -to [all_registers]
+  group_path -name reg2out -from [all_registers] -to [all_outputs]
+  group_path -name reg2reg -from [all_registers] -to [all_registers]
+}
 group_path -name in2out -from $data_inputs -to [all_outputs]
-group_path -name reg2reg -from [all_registers] -to [all_registers]
 
 # WHOLE DESIGN
 report_worst_slack -max -digits 1 > $out.timing.txt
