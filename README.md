@@ -96,23 +96,25 @@ Targets are the specification's. The test figures come from the runs of the last
 | back-to-back MMAs on different C tiles, drains reusing the drain registers | every 16 cycles | 16 cycles in every format | `make coverage`, drain_reuse |
 | tile load bandwidth, LSU latency uniform 4 to 30 cycles | at least 60 B/cycle | 62.4 B/cycle | `make coverage`, load_bw |
 | double-buffered load and compute loop | none (figure only) | 50.4% array busy, 32.2 B/cycle | `make coverage`, dbuf_stream |
-| tests | all pass | 79 of 79 (9 unit testbenches, 70 top-level runs) | `make coverage` |
-| lines of rtl/ with a coverage point | at least 90% | 100.0% (1,023 of 1,023) with the two listed exclusions | `make coverage` |
+| tests | all pass | 85 of 85 (9 unit testbenches, with tb_arr and tb_res also at 2x2, and 74 top-level runs) | `make coverage` |
+| lines of rtl/ with a coverage point | at least 90% | 100.0% (1,032 of 1,032) with the two listed exclusions | `make coverage` |
 | branches of rtl/ | at least 90% | 100.0% (352 of 352) with the two listed exclusions | `make coverage` |
 | cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` |
-| proof tasks and harness simulations | all pass | 22 of 22 (20 tasks, 2 harness simulations) | `make formal` |
-| mutants | every row killed, at most two waived | 29 killed, 1 waived (m28, proved equivalent) | `make mutants` |
-| .ci/run wall time | about 30 minutes | 24 min 26 s, beside a layout run at low priority | `.ci/run` |
+| proof tasks and harness simulations | all pass | 26 of 26 (24 tasks, 2 harness simulations) | `make formal` |
+| mutants | every row killed, at most two waived | 31 killed, 1 waived (m28, proved equivalent) | `make mutants` |
+| .ci/run wall time | about 30 minutes | 33 min 48 s, beside four layout and synthesis runs at lower priority | `.ci/run` |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` |
 | cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops) | `make synth` |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` |
 | cells, 4x4 netlist | none | 227,528 (32 RAM black boxes) | `make gl` |
 
-That .ci/run, on a clean clone with an empty HOME, printed 135 passed, 0 failed. Its targets ran
-side by side on 8 cores while the layout of mxu_trf_4 ran at a lower scheduling priority. Its
-longest step was the full-size top-level build with coverage (1,027 s). The checker loops of
-tb_arr and the row and column loops of tb_res are kept rolled, because unrolled they made one C++
-function that took 16 of the 17 minutes of the tb_arr build in the run before.
+That .ci/run, on a clean clone with an empty HOME, printed 147 passed, 0 failed. It ran on 8
+cores beside the full-size mxu_arr layout, two 4x4 unit layouts and a synthesis run, all at a
+lower scheduling priority, and it took 33 min 48 s, past the half hour. Its longest step was the
+full-size top-level build with coverage (1,703 s, against 1,027 s in the run before on a quieter
+machine). The checker loops of tb_arr and the row and column loops of tb_res are kept rolled,
+because unrolled they made one C++ function that took 16 of the 17 minutes of the tb_arr build in
+an earlier run.
 
 `make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed in
 their own runs and stand in the block run as timing models. Its first run on the drain design
