@@ -124,7 +124,8 @@ row pair, and the figures above are from the run after that change. The worst pa
 `i_mem_req_ready` into the tag table of mxu_ldst. The dbuf_stream figure is bounded by the port,
 because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1 KiB in 16 cycles.
 
-`make coverage` runs 9 unit testbenches and 70 top-level runs at fixed seeds from random initial
+`make coverage` runs 9 unit testbenches (tb_arr and tb_res at full size and at 2x2) and 74 top-level
+runs at fixed seeds from random initial
 state. Thirteen of the top-level runs are constrained-random tests (crand_*), which draw micro-ops,
 tile images and the behaviour of the core and LSU models from classes with constraints. Verilator
 places coverage points only in procedural code, so continuous assignments (most of the array
@@ -138,9 +139,13 @@ the odd row's pair as it stood in the drain cycle in beat 1, so the drained sum 
 same moduli (k-induction, drain0, drain1, drainfp0 and drainfp1), and a cover task reaches a drain
 whose odd cells move on while the copy holds and a second drain that reloads it. The queue issues in
 order with nothing lost or doubled (k-induction). No read sees a tile with a write in flight, and
-every issued op runs in its fixed slot (PDR, unbounded). Every proved property also runs as a
-concurrent assertion in a Verilator simulation of the same harness, in the same target, and all
-but the 3:2 level lemma stand as assertions in the RTL, which every test runs. The proof list is in
+every issued op runs in its fixed slot (PDR, unbounded). In every array step each cell sees the
+operands decoded from its own row's and column's slices of the cycle before, the step controls of
+every row equal the registered op, and the controls are low from reset to the first step and
+after the last, with every accumulator holding (k-induction, operands, controls and idle). Every
+proved property also runs as a concurrent assertion in a Verilator simulation of the same harness,
+in the same target, and all but three (Known issues) stand as assertions in the RTL, which every
+test runs. The proof list is in
 the Formal proofs section of the verification plan.
 
 `make mutants` applies each row of dv/mutants/mutants.tsv to its own copy of the tree and builds and
