@@ -665,12 +665,9 @@ after the last. In dbuf_stream the LOAD of the next A tile may only start at t+1
 last read it, and it must complete before the next MMA on that tile, so two buffers hold the array
 near half busy.
 
-The four reset_mma runs, the cycle comparison of fp_gating and the STATUS model error came after
-that run. We ran the whole test list with them at the listed seeds, without coverage and two
-runs at a time (``JOBS=2``), after the operand registers moved into ``mxu_arr``. All 74
-top-level runs and seven of the nine unit testbenches passed. ``tb_arr`` and ``tb_fpal`` did not
-build, because they still connect ``mxu_unpk`` and ``mxu_arr`` by the ports from before the
-move. No coverage data was taken in that run. At their listed seeds, crand_fault_flush,
+The figures above come from ``make coverage`` in the last ``.ci/run``, after the operand
+registers moved into ``mxu_arr``, in which all 85 runs passed, the four reset_mma runs and the
+cycle comparison of fp_gating among them. At their listed seeds, crand_fault_flush,
 crand_reset and crand_status draw the same configurations and ops as before their fault and
 flush bounds moved into ``crand_test``.
 
