@@ -53,24 +53,44 @@ foreach side {a b} {
   }
 }
 
+# SPREAD
+# The cells of a line are spread along the channel beside the middle cell of the line, so
+# that detailed placement only has to move each one a short way into a free site.
 set moved 0
 foreach side {a b} {
+  set by_line [dict create]
   foreach entry [dict get $line_cells $side] {
     lassign $entry inst line
+    dict lappend by_line $line $inst
+  }
+  dict for {line insts} $by_line {
+    set count [llength $insts]
     if { $side eq "a" } {
       set left [dict get $cells $line,[expr { $cols / 2 - 1 }]]
       set right [dict get $cells $line,[expr { $cols / 2 }]]
       set x [channel_middle $left $right x]
-      set y [expr { ([$left yMin] + [$left yMax]) / 2 }]
+      set low [$left yMin]
+      set span [expr { [$left yMax] - [$left yMin] }]
     } else {
       set upper [dict get $cells [expr { $rows / 2 - 1 }],$line]
       set lower [dict get $cells [expr { $rows / 2 }],$line]
-      set x [expr { ([$upper xMin] + [$upper xMax]) / 2 }]
       set y [channel_middle $upper $lower y]
+      set low [$upper xMin]
+      set span [expr { [$upper xMax] - [$upper xMin] }]
     }
-    $inst setLocation [expr { $x - [[$inst getMaster] getWidth] / 2 }] \
-      [expr { $y - [[$inst getMaster] getHeight] / 2 }]
-    incr moved
+    set index 0
+    foreach inst $insts {
+      set offset [expr { $low + (2 * $index + 1) * $span / (2 * $count) }]
+      if { $side eq "a" } {
+        set y $offset
+      } else {
+        set x $offset
+      }
+      $inst setLocation [expr { $x - [[$inst getMaster] getWidth] / 2 }] \
+        [expr { $y - [[$inst getMaster] getHeight] / 2 }]
+      incr index
+      incr moved
+    }
   }
 }
 if { $moved == 0 } {
