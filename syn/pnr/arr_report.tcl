@@ -1,8 +1,22 @@
 # Wire figures of mxu_arr after global routing: slack, congestion and the broadcast and drain paths.
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 5_1_grt.odb 5_1_grt.sdc
+
+# STAGE
+# By default the report reads the flow's global route, after clock tree synthesis. With
+# ARR_REPORT_STAGE=place it global-routes the placed design itself with ideal clocks, for a
+# run whose clock tree repair does not end in reasonable time.
+set stage [expr { [info exists ::env(ARR_REPORT_STAGE)] ? $::env(ARR_REPORT_STAGE) : "grt" }]
+if { $stage eq "place" } {
+  load_design 3_place.odb 3_place.sdc
+  source $::env(PLATFORM_DIR)/fastroute.tcl
+  global_route -verbose
+  set route_log $::env(LOG_DIR)/$::env(RUN_LOG_NAME_STEM).log
+} else {
+  load_design 5_1_grt.odb 5_1_grt.sdc
+  set_propagated_clock [all_clocks]
+  set route_log $::env(LOG_DIR)/5_1_grt.log
+}
 estimate_parasitics -global_routing
-set_propagated_clock [all_clocks]
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -12,6 +26,7 @@ close [open $paths_file w]
 
 # SLACK
 set die [$block getDieArea]
+puts $out "stage $stage"
 puts $out [format "die %.1f x %.1f um, %d cells, %d macros" \
   [expr { double([$die dx]) / $dbu }] [expr { double([$die dy]) / $dbu }] \
   [llength [$block getInsts]] [llength [find_macros]]]
@@ -25,7 +40,7 @@ report_checks -path_delay max -scenes WC -format full_clock_expanded >> $paths_f
 
 # CONGESTION
 # The per-layer table of the global router, as its log gives it.
-set log [open $::env(LOG_DIR)/5_1_grt.log]
+set log [open $route_log]
 set lines [split [read $log] "\n"]
 close $log
 set first [lsearch -glob $lines "*Final congestion report*"]
