@@ -14,8 +14,9 @@ layout of mxu_arr then missed on the B broadcast, and the operand registers move
 mxu_arr. The findings on the broadcast and on that move are in the fourth table. The last column
 names the test or run that covers each row. A test on the known-issues list beside the test list
 runs but does not yet pass. A row covered by ``make pnr`` stays open until the units that it names
-pass that run, and the Layout section of the README gives the state of each unit. ``make arr_full``
-has no figures yet, so the rows that it covers stay open.
+pass that run, and the Layout section of the README gives the state of each unit and the figures
+of ``make arr_full``. ``make gl`` has not run since the operand registers moved, so DR-20 is covered
+by its tests and proofs only.
 
 First review
 ------------
@@ -283,6 +284,7 @@ Operand path
          ``a_idle_holds`` (mxu_pe) in every test
        - ``reset_sweep`` and ``reset_sweep_1``
        - ``tb_arr``
+       - the array proofs ``controls`` and ``idle`` in ``make formal``
        - ``make gl``, from unknown state
    * - DR-21
      - mxu_unpk has no register after the move, so its layout has no clock pin with an
