@@ -6,17 +6,24 @@ source $::env(SCRIPTS_DIR)/load.tcl
 # ARR_REPORT_STAGE=place it global-routes the placed design itself with ideal clocks, for a
 # run whose clock tree repair does not end in reasonable time.
 set stage [expr { [info exists ::env(ARR_REPORT_STAGE)] ? $::env(ARR_REPORT_STAGE) : "grt" }]
+# ARR_REPORT_STAGE=placement times the placed design on placement parasitics, with no
+# congestion figures.
 if { $stage eq "place" } {
   load_design 3_place.odb 3_place.sdc
   source $::env(PLATFORM_DIR)/fastroute.tcl
   global_route -verbose
   set route_log $::env(LOG_DIR)/$::env(RUN_LOG_NAME_STEM).log
+  estimate_parasitics -global_routing
+} elseif { $stage eq "placement" } {
+  load_design 3_place.odb 3_place.sdc
+  set route_log ""
+  estimate_parasitics -placement
 } else {
   load_design 5_1_grt.odb 5_1_grt.sdc
   set_propagated_clock [all_clocks]
   set route_log $::env(LOG_DIR)/5_1_grt.log
+  estimate_parasitics -global_routing
 }
-estimate_parasitics -global_routing
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -40,19 +47,23 @@ report_checks -path_delay max -scenes WC -format full_clock_expanded >> $paths_f
 
 # CONGESTION
 # The per-layer table of the global router, as its log gives it.
-set log [open $route_log]
-set lines [split [read $log] "\n"]
-close $log
-set first [lsearch -glob $lines "*Final congestion report*"]
-if { $first < 0 } {
-  error "arr_report: no congestion report in the global routing log"
+if { $route_log eq "" } {
+  puts $out "congestion: no global route at this stage"
+} else {
+  set log [open $route_log]
+  set lines [split [read $log] "\n"]
+  close $log
+  set first [lsearch -glob $lines "*Final congestion report*"]
+  if { $first < 0 } {
+    error "arr_report: no congestion report in the global routing log"
 }
-puts $out "congestion (global routing)"
-foreach line [lrange $lines $first+1 end] {
-  if { [string match {\[*} $line] || ($line eq "" && [incr blank] > 1) } {
-    break
-  }
-  puts $out "  $line"
+  puts $out "congestion (global routing)"
+  foreach line [lrange $lines $first+1 end] {
+    if { [string match {\[*} $line] || ($line eq "" && [incr blank] > 1) } {
+      break
+    }
+    puts $out "  $line"
+}
 }
 
 # PATHS
