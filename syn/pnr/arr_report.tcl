@@ -56,14 +56,14 @@ if { $route_log eq "" } {
   set first [lsearch -glob $lines "*Final congestion report*"]
   if { $first < 0 } {
     error "arr_report: no congestion report in the global routing log"
-}
+  }
   puts $out "congestion (global routing)"
   foreach line [lrange $lines $first+1 end] {
     if { [string match {\[*} $line] || ($line eq "" && [incr blank] > 1) } {
       break
     }
     puts $out "  $line"
-}
+  }
 }
 
 # PATHS
