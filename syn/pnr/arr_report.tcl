@@ -148,7 +148,7 @@ set pe_a [get_pins -quiet g_row*u_pe/i_a*]
 # Synthesis names each operand flop after its bit of b_opnd or a_opnd.
 set b_regs [get_cells -quiet b_opnd*]
 set a_regs [get_cells -quiet a_opnd*]
-puts $out "paths (WC, global-route parasitics)"
+puts $out "paths (WC, [expr { $stage eq "placement" ? "placement" : "global-route" }] parasitics)"
 if { [llength $b_regs] > 0 } {
   # Operand registers in the array
   report_group $out $paths_file "t+1 arr part, B" [list -from [get_ports i_b_opnd*] -to $b_regs]
