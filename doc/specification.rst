@@ -453,5 +453,111 @@ delay per mm. Vias, coupling and detours are left out.
      - 490 ps, 418 ps
 
 The far pair fits on M7 with about 80 ps to spare. On M5 it would use 490 ps of its 500 ps, so
-the buses of the far pairs must take M7, and the near pairs take M5. No run checks these figures,
-because ``make synth`` has no wires and the 4x4 layout has one pair per half, next to its edge.
+the buses of the far pairs must take M7, and the near pairs take M5. ``make arr_full`` does not
+check these figures on their own. On placement parasitics its worst path to the mxu_res port is
+the beat select of pair 6 through its bus multiplexers, with 51.3 ps to spare against the 500 ps
+budget, and the far-pair bus wire is shorter than that path.
+
+Operand path
+~~~~~~~~~~~~
+
+Cycle t+1 runs from the read of the tile file through the rotation and the decode into the
+operand registers of mxu_arr, and t+2 from those registers through the broadcast into the cells.
+Neither has a stage to spare, because 22 cycles is the ceiling, so the wire of each line is split
+between them by where its register sits.
+
+The rotation takes every bank of a read port for every row, so each read-port copy of mxu_trf
+sits in one place with its rotator. The A-port copy sits at the middle of the left edge and the
+B-port copy at the middle of the top edge, so that no entry is more than 8 pitches from its copy.
+The load port writes both copies through its own registered path, which is not part of t+1.
+mxu_unpk decodes each row or column at its entry, so the long wire from the tile file carries the
+32 raw bits of a slice rather than the 144 or 112 decoded bits.
+
+The parts of the two cycles come from these runs. ``make arr_full`` laid out mxu_arr at full size
+(965 x 990 um, 256 leaves at a pitch of 59.1 x 60.5 um, 248,474 cells) with each operand register
+at the middle of its line, and the figures below are from its placed design on placement
+parasitics with ideal clocks (Layout in the README gives why). A rate is the delay from the first
+data pin of a path to its end over the Manhattan distance between them, so it includes the
+repeaters, the pin loads of the cells and any detour.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Run
+     - Figure
+   * - RAM clock to output
+     - fakeregfile model
+     - 218 ps
+   * - rotation and output buffer of mxu_trf
+     - mxu_trf_4 global route
+     - 228 ps, and the RAM clock 28 ps after the mean
+   * - decode, mxu_unpk port to port
+     - mxu_unpk_4 in ``make pnr``
+     - 853 ps
+   * - entry to the A register at the middle of its row
+     - ``make arr_full``
+     - 444 ps over 529 um (0.84 ns/mm)
+   * - entry to the B register at the middle of its column
+     - ``make arr_full``
+     - 460 ps over 501 um (0.92 ns/mm)
+   * - B register to the farthest cell of its column
+     - ``make arr_full``
+     - 657 ps over 507 um (1.29 ns/mm)
+   * - A register to the farthest cell of its row
+     - ``make arr_full``
+     - 672 ps over 512 um (1.31 ns/mm)
+   * - cell input before the clock
+     - mxu_pe timing model
+     - 1,177 ps
+
+The rates are 0.84 to 1.31 ns/mm, between the estimate of the Far pair section (0.59 to 0.75
+ns/mm) and the 1.78 ns/mm of the earlier 4x4 layout. The estimate missed by about 40% on the line
+into a register and by about 75% on a broadcast line, which carries the pin load of 16 cells.
+For the budgets we take 0.92 ns/mm from the tile file to a register and 1.31 ns/mm from a
+register to its cells.
+
+Cycle t+1, farthest line:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - ps
+   * - RAM clock to output
+     - 218
+   * - rotation and buffer, with the later RAM clock
+     - 256
+   * - tile file copy to the farthest entry, 8 pitches (473 um at 0.92 ns/mm)
+     - 435
+   * - decode
+     - 853
+   * - entry to the register, 8 pitches (460 ps measured)
+     - 460
+   * - register setup
+     - 10
+   * - total, against 2,500
+     - 2,232
+
+Cycle t+2, farthest cell:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - ps
+   * - register clock to output (DFFHQx4)
+     - 107
+   * - register to the farthest cell (672 ps measured)
+     - 672
+   * - cell input before the clock
+     - 1,177
+   * - total, against 2,500
+     - 1,956
+
+Both cycles close at these rates with the register at the middle of its line, t+1 with 268 ps and
+t+2 with 544 ps to spare, so one register per line stays and the Booth recoding stays in
+mxu_unpk. The unit budgets of syn/mxu.sdc split t+1 as mxu_trf 500 ps, wire to mxu_unpk 50 ps,
+mxu_unpk 1,050 ps and mxu_arr 900 ps. Clock skew is not in the tables. The full-size clock tree
+of ``make arr_full`` had a mean insertion delay of 2,451 ps, and its repair did not end (Layout in
+the README), so no skew figure was taken from it.
