@@ -456,7 +456,7 @@ The far pair fits on M7 with about 80 ps to spare. On M5 it would use 490 ps of 
 the buses of the far pairs must take M7, and the near pairs take M5. ``make arr_full`` does not
 check these figures on their own. On placement parasitics its worst path to the mxu_res port is
 the beat select of pair 6 through its bus multiplexers, with 51.3 ps to spare against the 500 ps
-budget, and the far-pair bus wire is shorter than that path.
+budget, so every far-pair bus has at least that margin.
 
 Operand path
 ~~~~~~~~~~~~

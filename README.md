@@ -184,93 +184,161 @@ fast (BC) corners.
 Every port delay is given against a virtual clock, port_clock, whose source latency stands for
 the insertion delay of the core's flops on the same tree (Port timing in the interface document).
 A unit port has no block-level constraint, so it takes the unit-port delays of the SDC (20% of
-the cycle at most, 25 ps in and 0 ps out at least). Before clock tree synthesis the latency is a
-100 ps budget. After it, syn/pnr/port_latency.tcl runs in place of the stock repair. It sets the
-unit's own mean insertion delay at the slow corner as the latency, raises the minimum output delay
-by the gap to the fast-corner mean, and then repairs. Each unit's signoff writes one input and one
-output path with the latency, and report.py fails without them.
+the cycle at most, 25 ps in and 0 ps out at least), except the ports of the decode cycle t+1
+(mxu_trf slices out, mxu_unpk in and out, mxu_arr operands in), which take the budgets of the
+Operand path section of the specification. Before clock tree synthesis the latency is a 100 ps
+budget. After it, syn/pnr/port_latency.tcl runs in place of the stock repair. It sets the unit's
+own mean insertion delay at the slow corner as the latency, raises the minimum output delay by the
+gap to the fast-corner mean, and then repairs. mxu_unpk has no register since the operand
+registers moved into mxu_arr, so it keeps the 100 ps budget, and the report marks its latency as
+the budget and every other as measured. Each unit's signoff writes one input and one output path
+with the latency, and report.py fails without them.
 
 - mxu_pe (with its mxu_fpal) and mxu_res_lane are laid out alone with no signal above M4, a power
   grid of their own up to M4 (syn/pnr/pdn_leaf.tcl) and pins on the edges that face their buses
   (syn/pnr/pins.tcl). Their abstracts are placed as macros in mxu_arr (16) and mxu_res (8)
-  with an 8 um halo, so that the parent's own cells (drain registers, C tiles) sit in channels
-  between them. The parent grid (syn/pnr/pdn_leaves.tcl) feeds the leaves' M4 pins from sparse M5
-  stripes and leaves M7 free for signals.
+  by syn/pnr/grid.tcl, on a grid with an 8 um channel between neighbours and a 2 um halo, each
+  origin on the pitch of the leaf's pin layers. The die of these two units follows from the grid.
+  The parent grid (syn/pnr/pdn_leaves.tcl) feeds the leaves' M4 pins from sparse M5 stripes and
+  leaves M7 free for signals.
+- In mxu_arr, syn/pnr/arr_registers.tcl moves each operand register to the middle of its line
+  after global placement, because the placer would leave it beside the entry. The B operands and
+  the drain buses of the first half of the row pairs are on the top edge, the A operands and the
+  controls on the left edge, and the other drain buses on the bottom edge.
+- mxu_res places the lanes of each half in a row at the edge where that half's drain buses enter
+  (half 1 mirrored), with a 30 um band for the C tiles between the halves, and takes its pins on
+  the matching edges.
 - mxu_trf places its 32 banks as fakeregfile_32x46 macros through the RAM wrapper of make synth.
-- syn/pnr/pins.tcl also puts the B operands of mxu_arr on its top edge, the A operands and the
-  controls on its left edge and the drain buses on its bottom edge. mxu_arr is laid out at 50%
-  utilization, the leaves at 35% and the other units at 40%.
-- mxu_seq, mxu_ldst, mxu_unpk and mxu_csr are laid out flat.
+- mxu_seq, mxu_ldst, mxu_unpk and mxu_csr are laid out flat at 40% utilization, the leaves at 35%.
 - The reset port is a false path during the floorplan repair, because its net has no buffers
   before placement. The exception is removed before the floorplan SDC is written, so every later
   stage times the reset.
 - `make pnr` lays out PNR_JOBS units at once (3 by default), each on at most MXU_CORES cores (4
   by default) and from its own copy of rtl/ and syn/. The default unit list puts the longest run
   first and each leaf before the unit that places it, which starts only when the leaf's run has
-  ended.
+  ended. A leaf left out of the list is taken from its last passed run.
 
 A unit passes when every net is routed, the router reports no DRC violation, the worst setup and
 hold slack are 0 ps or more at WC and BC, and every data port has an input or output delay.
 syn/pnr/report.py prints the figures below from the flow's reports and fails on a missing report,
 an unparsed line or any missed criterion. The cell count and area leave out fillers and tap cells,
-the port latency is the slow-corner mean insertion delay set after clock tree synthesis, and
-slacks are in ps.
+the port latency is the slow-corner mean insertion delay set after clock tree synthesis (measured)
+or the 100 ps budget (budget), and slacks are in ps.
 
-The figures below are from one complete `make pnr` (PNR_JOBS=3, MXU_CORES=4) on this tree, with
-one difference. In that run the release field of the ID register read 0x10, a constant of
-mxu_csr only, and it reads 0x01 here because the block is not released. The run failed on
-mxu_arr_4, so its closing `make gl` did not run. `make gl` was run on its own on this tree and
-passes (Measured results).
+No complete `make pnr` ran on this tree. The table gives each unit's last passed run. mxu_pe,
+mxu_res_lane and mxu_unpk_4 were laid out on this tree. mxu_ldst_4, mxu_seq_4 and mxu_csr_4 are
+from the complete `make pnr` of the tree before the operand registers moved, whose RTL and
+constraints for these three units are unchanged. mxu_trf_4, mxu_arr_4 and mxu_res_4 have no
+passed run on this tree.
 
 | unit | cells | macros | area (um2) | port latency | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | no delay | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| mxu_pe | 7,101 | 0 | 866.7 | 216.4 | +603.5 | +105.8 | +1254.8 | +39.2 | 0 | 0 | 0 | pass |
-| mxu_res_lane | 6,995 | 0 | 858.8 | 138.7 | +277.1 | +81.9 | +1110.5 | +50.3 | 0 | 0 | 0 | pass |
-| mxu_ldst_4 | 30,595 | 0 | 4,246.0 | 296.7 | +391.0 | +82.4 | +641.7 | +0.5 | 0 | 0 | 0 | pass |
-| mxu_unpk_4 | 8,680 | 0 | 1,154.5 | 162.1 | +873.6 | +85.5 | +1374.4 | +38.1 | 0 | 0 | 0 | pass |
-| mxu_seq_4 | 9,402 | 0 | 1,420.4 | 200.8 | +336.8 | +84.6 | +426.5 | +34.4 | 0 | 0 | 0 | pass |
-| mxu_csr_4 | 306 | 0 | 38.3 | 86.1 | +1505.4 | +76.0 | +1596.2 | +52.2 | 0 | 0 | 0 | pass |
-| mxu_arr_4 | - | 16 | - | - | - | - | - | - | - | - | - | fail (global placement diverged) |
-| mxu_res_4 | - | 8 | - | - | - | - | - | - | - | - | - | no figure (stopped in detailed routing) |
-| mxu_trf_4 | 12,713 | 32 | 4,406.8 | 253.7 | +891.2 | +83.7 | +1331.2 | +4.3 | 0 | 0 | 0 | pass |
+| mxu_pe | 7,101 | 0 | 866.7 | 216.4 measured | +603.5 | +105.8 | +1254.8 | +39.2 | 0 | 0 | 0 | pass |
+| mxu_res_lane | 6,995 | 0 | 858.8 | 138.7 measured | +277.1 | +81.9 | +1110.5 | +50.3 | 0 | 0 | 0 | pass |
+| mxu_unpk_4 | 6,709 | 0 | 650.2 | 100.0 budget | +197.0 | +117.2 | +672.0 | +67.6 | 0 | 0 | 0 | pass |
+| mxu_ldst_4 | 30,595 | 0 | 4,246.0 | 296.7 measured | +391.0 | +82.4 | +641.7 | +0.5 | 0 | 0 | 0 | pass (earlier tree) |
+| mxu_seq_4 | 9,402 | 0 | 1,420.4 | 200.8 measured | +336.8 | +84.6 | +426.5 | +34.4 | 0 | 0 | 0 | pass (earlier tree) |
+| mxu_csr_4 | 306 | 0 | 38.3 | 86.1 measured | +1505.4 | +76.0 | +1596.2 | +52.2 | 0 | 0 | 0 | pass (earlier tree) |
+| mxu_trf_4 | - | 32 | - | - | - | - | - | - | - | - | - | no figure (detailed routing in its third pass at the close) |
+| mxu_arr_4 | - | 16 | - | 605.1 measured | - | - | - | - | - | - | - | miss: detailed routing stopped at 20% of its first pass, 7.8 GB |
+| mxu_res_4 | - | 8 | - | - | - | - | - | - | - | - | - | no figure |
 
-- mxu_trf_4 has the thinnest BC hold margin after mxu_ldst_4 (+4.3 ps).
-- mxu_ldst_4 met hold at both corners with no hold buffer: the repair after clock tree synthesis
-  and the one after global routing found no hold violation. Its BC hold margin is +0.5 ps.
-  Detailed routing took 1 h 55 min and seven passes (8,178 violations after the first, 0 after
-  the last) with a peak of 10.7 GB.
-- Every unit that passes shows one input and one output path with the port clock latency in its
-  signoff report (7_port_paths.txt).
-- The mxu_pe abstract is 51.05 um square, and it blocks M1 to M4 only.
-- mxu_arr_4 misses after two attempts. The first, at 40% utilization with the pins left to the
-  flow, had no overflow in global routing (M5 11.7%, M6 11.0%, M7 1.2%), and the repair after
-  global routing ended at -48.0 ps WC setup on 9 endpoints, worst at
-  g_row[3].g_col[1].u_pe/i_b[33]. That path is the B broadcast from i_b_opnd at the unit edge
-  through six buffers (580 ps) across a 326 um core, into a PE whose timing model needs i_b
-  1,177 ps before the clock. That run was stopped after global routing, and its slack is the best
-  figure. The second, in this run, put the B operands on the top edge (syn/pnr/pins.tcl) at 50%
-  utilization. Its global placement diverged (GPL-0305) after 4,130 iterations, with 938 um2 of
-  the unit's own cells between the 16 PE macros and their halos, inflated by 65% for routability
-  and 33% for timing.
-- mxu_res_4 did not finish in two attempts. The first was stopped in detailed routing in an
-  earlier run. In this run its detailed routing was killed when the machine ran out
-  of memory, at 20% of the first pass and 13.7 GB, beside the detailed routing of mxu_ldst_4. It
-  was started again from its global route with two threads, reached 30% of the first pass with
-  1,099 violations at 15.1 GB, and was stopped to leave the machine to the test runs, so it has no
-  figure. It had no setup or hold violation after clock tree synthesis and no overflow in global
-  routing (M2 10.4%), and the repair after global routing started from 22 hold endpoints. Why its
-  router needs half again the memory of mxu_ldst_4 (10.7 GB) was not looked into.
+- The mxu_pe abstract is 51.05 um square and blocks M1 to M4 only. The mxu_res_lane abstract is
+  51.5 um square.
+- mxu_unpk_4 has no register, so its port clock keeps the 100 ps budget. Its decode takes 853 ps
+  of the 1,050 ps that the budget gives it.
+- mxu_trf_4 with the decode-cycle budget: its global route had no overflow, and after its repair +6.7 ps
+  WC setup and +19.0 ps WC hold. The first run with these budgets, at 450 ps for the unit, missed
+  by 23.5 ps on the RAM-to-slice path (218 ps RAM, 228 ps rotation and buffer, RAM clock 28 ps
+  after the mean), and the budget became 500 ps. Its detailed routing was in its third pass when
+  this tree was closed, so it has no routed figure here.
+- mxu_arr_4 with the operand registers moved in: the first run stopped in global routing on
+  "no access point" for the i_b pins of the cells in columns 1 and 2, because the grid placed them
+  off the M3 track pitch (the grid now steps by 0.108 um across and 2.16 um up). In the second,
+  global routing had no overflow (M5 31.7%, M6 16.2%, M7 3.0%), and after its repair the unit had
+  +105.1 ps WC setup, +78.2 ps WC hold, +216.8 ps BC setup and +5.8 ps BC hold
+  (syn/pnr/arr_report.tcl on its global route). The B broadcast, which missed by 48.0 ps before,
+  has +644.8 ps (register to g_row[3].g_col[0], 135 um, 294.7 ps of wire), and the part of t+1 in
+  the unit (port to register) +609.7 ps. Its detailed routing grew to 7.8 GB by 20% of the first
+  pass, at about 0.75 GB a minute, and was stopped before it ran the machine out of memory, so it
+  has no routed figure. That is two attempts, and mxu_arr_4 is listed as a miss with the figures
+  above as its best.
+- mxu_res_4 now places its lanes in rows at two edges with a band for the C tiles (242 x 157 um
+  against 245 x 245 um), and its global routing had no overflow. Its
+  detailed routing was run only as a probe to 10% of the first pass (below). Its global route had
+  +403.1 ps WC setup and +1.0 ps WC hold after repair.
+
+Detailed routing memory. The router's memory grows through its first pass in the two units that
+place leaf abstracts, faster than in any other unit, and it was measured on this tree as follows
+(first pass, memory at 10% and 20%):
+
+| unit | die (um) | V1 shapes | 10% | 20% |
+|---|---|---|---|---|
+| mxu_trf_4 (RAM macros) | 105 x 105 | 0.41 M | 1.5 GB | 3.2 GB (4.4 GB at 80%) |
+| mxu_res_4, lanes placed by the macro placer | 245 x 245 | 3.56 M | 4.4 GB | growing 0.8 GB a minute, stopped at 7 GB |
+| mxu_res_4, lanes in edge rows | 242 x 157 | 1.23 M | 3.3 GB | stopped after 10% |
+| mxu_arr_4 | 256 x 264 | 0.96 M | 4.3 GB | 7.8 GB |
+
+The V1 vias of the M1 and M2 supply rails were the first suspect, because the macro placer left
+mxu_res_4 with rows of standard cells mostly empty. The edge-row floorplan cut them by 65% and the
+memory at 10% by only 26%, and mxu_arr_4 grows as fast with a quarter of the vias, so the rails
+are not the cause. The cause was not found. What the two units share is routing into the M3 pins
+of leaf abstracts whose M1 to M4 obstruction covers the whole leaf, and the M4 to M5 supply vias
+of the leaf grid, and neither was tested.
+
+Full-size array. `make arr_full` lays out mxu_arr at 16x16 (256 mxu_pe abstracts at a pitch of
+59.1 x 60.5 um, 965 x 990 um, 248,474 cells after placement) toward global routing, outside
+`make pnr` and CI, and syn/pnr/arr_report.tcl writes its figures. Its runs on this tree:
+
+- Global placement with the flow's routability and timing modes inflated the cells by half and
+  its overflow rose again after iteration 260 (0.57 to 0.80), the pattern of the earlier 4x4
+  divergence, so it was stopped and the full-size array now places by wirelength alone, which
+  converged in 319 iterations.
+- Detailed placement then failed on 143 operand flops that the register hook had put at one
+  point of their channel. The hook now spreads each line's register along its channel, and the
+  placement passed.
+- Clock tree synthesis built a tree with a mean insertion delay of 2,451 ps at the slow corner
+  (1,639 ps at the fast corner). The repair after it started from -2,593 ps on 4,448 endpoints,
+  stood at -897.8 ps after 1,870 passes, and had not ended when this tree was closed, so the run
+  has no global route and no slack after clock tree synthesis.
+- syn/pnr/arr_report.tcl with ARR_REPORT_STAGE=place global-routes the placed design itself with
+  ideal clocks. Its global routing still had overflow after the first pass and was in its third
+  of 50 extra passes at the close, so there is no per-layer congestion figure at full size.
+- With ARR_REPORT_STAGE=placement it times the placed design on placement parasitics with ideal
+  clocks. Those are the full-size figures of this tree, and the Operand path section of the
+  specification builds its budgets on them: A and B into their registers 0.84 and 0.92 ns/mm
+  (444 ps over 529 um and 460 ps over 501 um, +415.9 ps), B and A from their registers to the
+  farthest cell 1.29 and 1.31 ns/mm (657 ps over 507 um and 672 ps over 512 um, +371.7 ps and
+  +497.6 ps), and the drain to the mxu_res port +51.3 ps (the beat select of pair 6). The worst
+  WC setup is -2,517.1 ps, on i_gate_en of mxu_csr into g_row[15].g_col[15]: the repair before
+  clock tree synthesis drove the enable of all 256 cells from one port through a chain of more
+  than 30 buffers (1,735 ps). WC hold is +139.1 ps, BC setup -1,670.6 ps and BC hold +86.5 ps.
+
+The full-size run thus reached placement with figures and clock tree synthesis without an end,
+in three attempts. It is a miss, with the placement figures above as its best.
 
 ## Known issues
 
 The block has these open items. No test in the suite fails, and the known-issues test list is empty.
 
 - `make pnr` does not pass for every unit, so the block is not released and the ID register's
-  release field reads 0x01. mxu_arr_4 misses after two attempts (-48.0 ps WC setup on the B
-  broadcast after global routing, then a global placement that diverged at 50% utilization).
-  The B broadcast needs an RTL change, a register on the broadcast or a shorter path from the PE's
-  i_b to its first flops (1,177 ps of the 2,500 ps cycle in the PE timing model), and neither was
-  made. mxu_res_4 has no figure (see Layout).
+  release field reads 0x01. With the operand registers in mxu_arr, mxu_arr_4 closes timing after
+  global routing (+105.1 ps WC setup, +5.8 ps BC hold), but the detailed routing of mxu_arr_4 and
+  mxu_res_4 grows past the machine's memory in its first pass, for a cause not yet found (see
+  Layout). mxu_trf_4 has no routed figure with the decode-cycle budget, and no complete `make pnr`
+  or `make gl` ran on this tree.
+- The full-size layout of mxu_arr (`make arr_full`) has figures only from placement. Its clock
+  tree repair did not end, and its global route still had overflow when it was stopped, so the
+  specification's t+1 and t+2 budgets use placement parasitics and leave out clock skew.
+- The CFG gating enable goes from one mxu_csr flop to the clock gate of every cell. At full size
+  the repair before clock tree synthesis drives it through a chain of more than 30 buffers, and the
+  path misses by 2,517 ps on placement parasitics. It needs a copy per row like the step controls,
+  or an exception backed by a rule that CFG is written only while the array is idle, and neither
+  is in the RTL or the constraints.
+- .ci/run took 33 min 48 s in its last run, past the half hour, while four layout and synthesis
+  runs shared the machine. The run before, on a quieter machine, took 24 min 26 s.
+- The new reset tests of an MMA cut by reset use two-cycle resets only, and no mutant run shows
+  that their checks catch a fault.
 - The flow times both corners with one set of constraints, so the port clock carries the
   slow-corner mean insertion delay, and the minimum output delay is raised by the gap to the
   fast-corner mean (108 ps in mxu_ldst). Input hold at the fast corner and output hold at the slow
