@@ -105,8 +105,8 @@ Targets are the specification's. The test figures come from the runs of the last
 | .ci/run wall time | about 30 minutes | 33 min 48 s, beside four layout and synthesis runs at lower priority | `.ci/run` |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` |
 | cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops) | `make synth` |
-| 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` |
-| cells, 4x4 netlist | none | 227,528 (32 RAM black boxes) | `make gl` |
+| 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset, on the RTL before the operand registers moved (not run on this tree) | `make gl` |
+| cells, 4x4 netlist | none | 227,528 (32 RAM black boxes), RTL before the move | `make gl` |
 
 That .ci/run, on a clean clone with an empty HOME, printed 147 passed, 0 failed. It ran on 8
 cores beside the full-size mxu_arr layout, two 4x4 unit layouts and a synthesis run, all at a
@@ -120,8 +120,10 @@ an earlier run.
 their own runs and stand in the block run as timing models. Its first run on the drain design
 missed by 97.0 ps on the lane valid of mxu_res, one gate that drove all 128 lanes from the drain
 flop of mxu_seq. mxu_res now takes the drain a cycle early into one copy of the lane controls per
-row pair, and the figures above are from the run after that change. The worst path of the block is
-`i_mem_req_ready` into the tag table of mxu_ldst. The dbuf_stream figure is bounded by the port,
+row pair. The figures above are from the run of this tree, after the operand registers moved
+(1,320 s on three jobs). The worst path of the block is still `i_mem_req_ready` into the tag table
+of mxu_ldst. Without wires, the t+1 path into the operand registers has +1,457.3 ps, from the op
+register of mxu_trf through the decode of mxu_unpk to an A register of mxu_arr. The dbuf_stream figure is bounded by the port,
 because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1 KiB in 16 cycles.
 
 `make coverage` runs 9 unit testbenches (tb_arr and tb_res at full size and at 2x2) and 74 top-level
@@ -166,9 +168,8 @@ reading 13 rows are in control logic and 17 in the datapath.
 
 `make gl` synthesizes the 4x4 top flat for ASAP7 with the RAM wrapper kept as a black box, and runs
 the netlist in Icarus Verilog with the platform's cell models and the behavioural RAM, from unknown
-state. Its last synthesis, of this RTL beside the layout runs, took 1,549 s, and the Icarus compile
-and run took 34 s and 34 s. The testbench then changed in form only (one per-cycle task), and
-`make gl GL_STEPS=sim` on this tree ran it against the same netlist and passed.
+state. It was not run after the operand registers moved. Its last synthesis, of the RTL before
+the move, took 1,549 s, and the Icarus compile and run took 34 s and 34 s.
 `make gl GL_STEPS=rtl` runs the same testbench on the RTL in Verilator.
 
 `make model` checks the two Murphi models of the memory-port protocol.
