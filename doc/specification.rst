@@ -25,7 +25,7 @@ Block diagram
                 mxu_trf (8 input tiles, 16 skewed banks) +--> mxu_res (2 halves: C rows, CPA, FP32 round)
                    | A and B K-slices (2 x 16 x 4 B)             ^ 8 x 16 drain buses, two beats
                    v                                             |
-                mxu_unpk (decode, Booth encoding, broadcast) --> mxu_arr (16x16 PEs, each with mxu_fpal)
+                mxu_unpk (decode, Booth encoding) ------------> mxu_arr (operand registers, 16x16 PEs with mxu_fpal)
 
 Units
 -----
@@ -45,12 +45,14 @@ Units
      - row address generation, tag table, four memory-op contexts, fault capture, completion
        reports, store buffer and drain
    * - mxu_unpk
-     - per A row and B row: format decode, FP8 class and exponent split, Booth encoding of B,
-       broadcast registers
+     - per A row and B row, with no register: format decode, FP8 class and exponent split,
+       fine pre-shift, Booth encoding of B, and the broadcast of each decoded row to its operand
+       register in mxu_arr
    * - mxu_arr
-     - 16x16 PEs, each with the Booth partial products of every K pair of a step in one
-       carry-save tree with its accumulator, and the drain register and bus of every row pair
-       and column
+     - the op register for mxu_res, one copy of the step controls per row of PEs, one operand
+       register per A row and per B column, 16x16 PEs, each with the Booth partial products of
+       every K pair of a step in one carry-save tree with its accumulator, and the drain
+       register and bus of every row pair and column
    * - mxu_fpal
      - one per PE: lane placement into the exact FP window, exponent maximum, special-value
        sticky bits
@@ -68,8 +70,9 @@ Array pipeline and slots
 ------------------------
 
 Cycle t is the issue cycle of an array op, in which the tile file sees the op's first read. The
-sequencer decides in t-1, so every unit input in the table below comes from a register. Every
-format uses the same slots.
+sequencer decides in t-1, so ``arr_ctl`` reaches the tile file from a register. The only cycle of
+the table that crosses units without a register is t+1, from the RAM read in mxu_trf through the decode in
+mxu_unpk to the operand registers in mxu_arr. Every format uses the same slots.
 
 .. list-table::
    :header-rows: 1
@@ -80,9 +83,11 @@ format uses the same slots.
      - mxu_seq drives ``arr_ctl`` with step s = 0..15, and mxu_trf presents the bank addresses
    * - t+1 .. t+16
      - mxu_trf returns K-slice s of the 16 A rows and 16 B rows with ``arr_ctl`` delayed one
-       cycle, and mxu_unpk decodes it into its broadcast registers
+       cycle, mxu_unpk decodes it, and the operand registers and step controls in mxu_arr load
+       at the end of the cycle
    * - t+2 .. t+17
-     - mxu_arr performs step s, and the accumulators load at the end of the cycle
+     - mxu_arr performs step s from its operand registers, and the accumulators load at the end
+       of the cycle
    * - t+18
      - beat 0. mxu_seq drives ``drain``. The even row 2p of every row pair p leaves on the pair's
        drain bus straight from its accumulator, and the odd row 2p+1 is copied into the pair's
@@ -101,11 +106,14 @@ The next array op can issue at t+16, so its step 0 runs in t+18, the cycle of be
 accumulators load at the end of t+18. The even row can leave straight from its accumulator in
 t+18, and only the odd row needs a copy, which is taken in t+18 and sent in t+19. Issue to the
 last readable C row is 22 cycles in every format, which is the ceiling, so no stage may be added
-to this path. A unit that misses timing retimes within its own slots.
+to this path. A unit that misses timing retimes within its own slots. Cycle t+1 is shared by
+mxu_trf, mxu_unpk and the wire into mxu_arr, and a miss there is met by placement or by moving
+logic between them, never by another stage.
 
 A STORE of an input tile takes an array slot. It reads the A port in t..t+15 with
 ``arr_ctl.store`` set, and mxu_ldst takes each returned K-slice as one 32-bit column of the
-store buffer.
+store buffer. The slices of a STORE go from mxu_trf straight to the store buffer, and the
+operand registers of mxu_arr do not load in its slots, which are not array steps.
 
 Unit interface timing
 ---------------------
@@ -115,11 +123,17 @@ A signal "in cycle x" is high during cycle x and is taken at the clock edge that
 - ``arr_ctl`` (mxu_seq to mxu_trf): in t..t+15, one step a cycle. ``chain_start`` and every
   other field stay constant over the op.
 - Tile file read (mxu_trf): the RAM read is synchronous. The slices and ``arr_ctl`` come out in
-  t+1..t+16. A row write in cycle x is seen by a read whose ``arr_ctl`` is in x+1 or later. A read
+  t+1..t+16 to mxu_unpk and mxu_arr, and the A slices and ``arr_ctl`` also to mxu_ldst for a
+  STORE. A row write in cycle x is seen by a read whose ``arr_ctl`` is in x+1 or later. A read
   and a write of the same row in one cycle never happen, because the scoreboard keeps them apart.
-- ``a_opnd``, ``b_opnd`` and ``arr_ctl`` (mxu_unpk to mxu_arr): registered, in t+2..t+17.
-  ``pe_ctl`` carries the per-step valid, load and FP controls in one register copy per PE row,
-  because a single flop cannot drive all 256 cells within the cycle.
+- ``arr_ctl`` (mxu_trf to mxu_arr, mxu_arr to mxu_res): mxu_arr registers the op of each array
+  step and drives it to mxu_res in t+2..t+17. Outside array steps, STORE slots included, it is
+  zero.
+- ``a_opnd``, ``b_opnd`` and ``pe_ctl`` (mxu_unpk to mxu_arr): combinational in t+1..t+16, from
+  the slices and ``arr_ctl`` of the same cycle. ``pe_ctl`` is a single valid, load and FP value
+  for the step. mxu_arr registers all three at the end of the cycle, so the cells see step s in
+  t+2..t+17. It keeps ``pe_ctl`` in one register copy per PE row, because a single flop cannot
+  drive all 256 cells within the cycle.
 - mxu_res takes the format of a drained op from ``arr_ctl`` in its last step (t+17) into one
   register per row pair, for the same reason. The copies hold through both beats.
 - Accumulators (mxu_arr): in step 0 of an op with ``chain_start`` the accumulator loads the
@@ -297,7 +311,12 @@ Storage and reset
   zero ports, a row read port and a separate row write port for load data.
 - The store buffer in mxu_ldst holds 16 rows of 64 bytes, written by row (C) or by 32-bit column
   (input tiles) and read by row.
+- mxu_arr keeps one operand register per A row and per B column. Each takes its clock from
+  ``mxu_clkgate``, enabled in array steps only, and holds data only and is not reset.
 - Reset clears control state only. Tile contents are undefined after reset.
+- The op register of mxu_arr and its copies of the step controls run on the free clock, are
+  reset and load in every cycle. An idle array therefore holds valid low, and every copy is
+  known from the first cycle after reset, whatever the operand registers hold.
 - A reset in either beat of a drain clears the beat flags and the valid bits of the result lanes,
   so the cut drain sends no further beat and sets no flag after the reset.
 
@@ -312,6 +331,13 @@ M7, and the A broadcast and the row controls run along the rows on M6. The drain
 bus multiplexers and the repeaters are placed in a channel beside each pair, because the leaf is
 a hard macro. One pair and column needs 163 flops and 163 multiplexers, about 69 um² of cells,
 which is a channel about 2 um tall at 60% density.
+
+The operand register of each A row and B column is placed at the middle of its line, 8 PE
+pitches from either end at full size. The wire from mxu_unpk into the register is timed in t+1
+and the wire from the register to the farthest cell in t+2, so the register splits the line
+between the two cycles. A line gets more copies only if the layout figures call for them.
+Between the entry edge and the register a line carries the operand twice, decoded on its way in
+and registered on its way out, and the track count below takes it once.
 
 Tracks
 ~~~~~~
@@ -427,5 +453,111 @@ delay per mm. Vias, coupling and detours are left out.
      - 490 ps, 418 ps
 
 The far pair fits on M7 with about 80 ps to spare. On M5 it would use 490 ps of its 500 ps, so
-the buses of the far pairs must take M7, and the near pairs take M5. No run checks these figures,
-because ``make synth`` has no wires and the 4x4 layout has one pair per half, next to its edge.
+the buses of the far pairs must take M7, and the near pairs take M5. ``make arr_full`` does not
+check these figures on their own. On placement parasitics its worst path to the mxu_res port is
+the beat select of pair 6 through its bus multiplexers, with 51.3 ps to spare against the 500 ps
+budget, so every far-pair bus has at least that margin.
+
+Operand path
+~~~~~~~~~~~~
+
+Cycle t+1 runs from the read of the tile file through the rotation and the decode into the
+operand registers of mxu_arr, and t+2 from those registers through the broadcast into the cells.
+Neither has a stage to spare, because 22 cycles is the ceiling, so the wire of each line is split
+between them by where its register sits.
+
+The rotation takes every bank of a read port for every row, so each read-port copy of mxu_trf
+sits in one place with its rotator. The A-port copy sits at the middle of the left edge and the
+B-port copy at the middle of the top edge, so that no entry is more than 8 pitches from its copy.
+The load port writes both copies through its own registered path, which is not part of t+1.
+mxu_unpk decodes each row or column at its entry, so the long wire from the tile file carries the
+32 raw bits of a slice rather than the 144 or 112 decoded bits.
+
+The parts of the two cycles come from these runs. ``make arr_full`` laid out mxu_arr at full size
+(965 x 990 um, 256 leaves at a pitch of 59.1 x 60.5 um, 248,474 cells) with each operand register
+at the middle of its line, and the figures below are from its placed design on placement
+parasitics with ideal clocks (Layout in the README gives why). A rate is the delay from the first
+data pin of a path to its end over the Manhattan distance between them, so it includes the
+repeaters, the pin loads of the cells and any detour.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Run
+     - Figure
+   * - RAM clock to output
+     - fakeregfile model
+     - 218 ps
+   * - rotation and output buffer of mxu_trf
+     - mxu_trf_4 global route
+     - 228 ps, and the RAM clock 28 ps after the mean
+   * - decode, mxu_unpk port to port
+     - mxu_unpk_4 in ``make pnr``
+     - 853 ps
+   * - entry to the A register at the middle of its row
+     - ``make arr_full``
+     - 444 ps over 529 um (0.84 ns/mm)
+   * - entry to the B register at the middle of its column
+     - ``make arr_full``
+     - 460 ps over 501 um (0.92 ns/mm)
+   * - B register to the farthest cell of its column
+     - ``make arr_full``
+     - 657 ps over 507 um (1.29 ns/mm)
+   * - A register to the farthest cell of its row
+     - ``make arr_full``
+     - 672 ps over 512 um (1.31 ns/mm)
+   * - cell input before the clock
+     - mxu_pe timing model
+     - 1,177 ps
+
+The rates are 0.84 to 1.31 ns/mm, between the estimate of the Far pair section (0.59 to 0.75
+ns/mm) and the 1.78 ns/mm of the earlier 4x4 layout. The estimate missed by about 40% on the line
+into a register and by about 75% on a broadcast line, which carries the pin load of 16 cells.
+For the budgets we take 0.92 ns/mm from the tile file to a register and 1.31 ns/mm from a
+register to its cells.
+
+Cycle t+1, farthest line:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - ps
+   * - RAM clock to output
+     - 218
+   * - rotation and buffer, with the later RAM clock
+     - 256
+   * - tile file copy to the farthest entry, 8 pitches (473 um at 0.92 ns/mm)
+     - 435
+   * - decode
+     - 853
+   * - entry to the register, 8 pitches (460 ps measured)
+     - 460
+   * - register setup
+     - 10
+   * - total, against 2,500
+     - 2,232
+
+Cycle t+2, farthest cell:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - ps
+   * - register clock to output (DFFHQx4)
+     - 107
+   * - register to the farthest cell (672 ps measured)
+     - 672
+   * - cell input before the clock
+     - 1,177
+   * - total, against 2,500
+     - 1,956
+
+Both cycles close at these rates with the register at the middle of its line, t+1 with 268 ps and
+t+2 with 544 ps to spare, so one register per line stays and the Booth recoding stays in
+mxu_unpk. The unit budgets of syn/mxu.sdc split t+1 as mxu_trf 500 ps, wire to mxu_unpk 50 ps,
+mxu_unpk 1,050 ps and mxu_arr 900 ps. Clock skew is not in the tables. The full-size clock tree
+of ``make arr_full`` had a mean insertion delay of 2,451 ps, and its repair did not end (Layout in
+the README), so no skew figure was taken from it.

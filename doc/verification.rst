@@ -42,9 +42,10 @@ as a second thread that pushes micro-ops and waits on the loop.
   From the responses it computes the fault, restart row and cause that the done report must
   carry. Results are due exactly one cycle after the issue of their READC or CSRR and
   are compared on the bytes the model knows. The model also counts the ops accepted at the core
-  port less those reported issued or flushed, and it gives a STATUS read the count at the end
-  of the CSRR's issue cycle, with busy set and freeze clear. Every bit of a STATUS read is
-  compared. At the end of each test every tile is stored to
+  port less those reported issued or flushed, and it gives a STATUS read the count as it stood
+  at the start of the CSRR's issue cycle, less the CSRR itself, with busy set and freeze clear.
+  The CSRR must be in that count, so a read that finds none is a model error and fails the
+  test. Every bit of a STATUS read is compared. At the end of each test every tile is stored to
   memory and FFLAGS is read, and every memory row written by the test or the unit is compared
   with the model.
 - The coverage object ``mxu_tb_cov`` samples the covergroups of the test plan. The scoreboard
@@ -291,9 +292,11 @@ table, and a name that is not in it, or that builds a test of another name, fail
        the unit
      - FP8 products, exact sums, rounding, special values and flags
    * - fp_gating, fp_format_switch
-     - a zero first K-slice after a non-zero FP op with gating off and on, and INT to FP to INT on
-       one C in the middle of a chain
-     - identical results and timing with gating, chain breaks on a format change
+     - a zero first K-slice after a non-zero FP op, run once with gating off and once with it on
+       (fp_gating), and INT to FP to INT on one C in the middle of a chain
+     - identical results and timing with gating (the READC data, the issue cycle of every MMA and
+       READC and every result cycle, counted from the first MMA of each run), chain breaks on a
+       format change
    * - csr_reset, csr_access, csr_fflags, csr_order
      - register values after reset, access to every register and read-only field, sticky flags,
        and CSR ops behind older work
@@ -380,6 +383,18 @@ table, and a name that is not in it, or that builds a test of another name, fail
        The test fails unless its rounds hit a request held across the reset edge, a result due in
        the first reset cycle, a fault freeze and an open trap, a half-sent STORE, the MMA in the
        array and in its drain, and old responses in reset and in the first cycle after it
+   * - reset_mma_t1_int8, reset_mma_t1_e4m3, reset_mma_t9_int8, reset_mma_t9_e5m2
+     - an MMA on C0, with a second MMA on C0 and a READC queued behind it, cut by a two-cycle
+       reset from t+1 (the cycle after its issue report) or from t+9, in INT8 and in an FP8
+       format, with CFG and FFLAGS set and, in FP8, a signalling NaN in every row of C0. The
+       program after the reset is offered from its first cycle and starts with a LOAD, a CSRW of
+       CFG, a ZERO or a CSRR of FFLAGS, in the order of the names. It reads every register,
+       loads new images into tiles 0, 1, C0 and C2, runs the same MMA, reads every row of C0,
+       stores C0 and reads FFLAGS
+     - the first op after reset taken in the first cycle after it, no cut op issued, every
+       register at its reset value, no trap or flag from the cut MMA, the first READC behind the
+       new MMA at its t+22, and C0 of the new MMA against the model, which must know every word
+       of it
    * - flush_chain_int8, flush_chain_e4m3
      - two MMAs on C0 offered back to back, run once without a flush and then once for each
        flush cycle from the first offer to four cycles past the second issue, with C0 read back
@@ -447,7 +462,9 @@ Unit testbenches
 ~~~~~~~~~~~~~~~~
 
 Each unit testbench runs once in ``make test`` and prints the same closing line as a top-level
-test.
+test. ``tb_arr`` and ``tb_res`` take the array size, so they run twice, at the size of the build
+(full size by default) and at 2x2 as ``tb_arr_2`` and ``tb_res_2``. The 2x2 array is the smallest
+with a row pair, and its result stage has one empty half.
 
 .. list-table::
    :header-rows: 1
@@ -468,7 +485,8 @@ test.
      - ``mxu_unpk`` and two ``mxu_arr``, one gated and one free-running
      - ``mxu_dp_model_pkg`` and each other
    * - ``tb_fpal``
-     - ``mxu_unpk`` and one ``mxu_pe``
+     - ``mxu_unpk`` and one ``mxu_pe``, with the step control and operand registers of
+       ``mxu_arr`` kept in the testbench
      - ``mxu_dp_model_pkg``, with special values, placement sweeps and random ops
    * - ``tb_res``
      - ``mxu_res``
@@ -504,6 +522,16 @@ The unit testbenches carry directed drain cases:
   every format with operands whose even and odd rows differ, so a beat that carried the wrong row
   would be seen, and drains followed at once by step 0 of a chained or a new op. It also runs a
   gated and a free-running array side by side and compares their cells and buses every cycle.
+- In every cycle ``tb_arr`` also checks the step controls at the ports of every cell and the op
+  at ``o_arr_ctl`` against the tile file beat of the cycle before. In a cycle with no step, every
+  accumulator must still hold the model result of the last op. Twice the array is reset while
+  idle, for one cycle and for three, with the tile file presenting steps that set valid, load and
+  fp, and the step controls and the op must be zero after every reset edge. The next op starts in
+  the first cycle after the reset. Outside beat 1 every bus must carry its even row, and the drain
+  registers must hold the model's odd rows of the last drain until the next one, while the odd
+  cells move on. The operand registers must not change after a clock edge with no step. These
+  last checks read the drain and operand registers inside ``mxu_arr``, because their clock gates
+  save power only and change nothing at the ports.
 - ``tb_res`` drives the bus as the array does, the even rows in t+18 and the odd rows in t+19.
   It runs two coded back-to-back drains into two tiles, whose words carry their tile, row and
   column so that a swapped row, pair or half changes the result, with a load row write to another
@@ -637,6 +665,12 @@ after the last. In dbuf_stream the LOAD of the next A tile may only start at t+1
 last read it, and it must complete before the next MMA on that tile, so two buffers hold the array
 near half busy.
 
+The figures above come from ``make coverage`` in the last ``.ci/run``, after the operand
+registers moved into ``mxu_arr``, in which all 85 runs passed, the four reset_mma runs and the
+cycle comparison of fp_gating among them. At their listed seeds, crand_fault_flush,
+crand_reset and crand_status draw the same configurations and ops as before their fault and
+flush bounds moved into ``crand_test``.
+
 The power-on cycle is exempt from the check that report outputs are low in reset, because no
 state exists before the first reset. Every later reset is checked from its first cycle.
 
@@ -704,8 +738,11 @@ agrees. A failed, undecided or timed-out task, a crash, or a task that leaves no
 target. Every sby process (a prove task runs two, base case and induction) takes one job
 slot. The slots are ``FORMAL_JOBS`` (every core by default) when the target runs alone, and the
 caller's under ``make -j``. When every slot is taken, the induction of a task waits for its base
-case to end, so on a full machine a prove task takes the sum of the two. Each task has a limit of
-900 seconds (``FORMAL_TIMEOUT``), and ``PROOFS`` selects tasks by name.
+case to end, so on a full machine a prove task takes the sum of the two. An array task has a limit
+of 1,200 seconds and a sequencer task 900 seconds (the sby files, and ``FORMAL_TIMEOUT`` for the
+wall clock around them), and ``PROOFS`` selects tasks by name. The array limit was raised from
+900 seconds when the operand registers moved into mxu_arr, because the drain proofs then took
+about a fifth longer.
 
 Both harnesses are reduced builds that keep 16 steps an op. The sequencer harness builds
 ``mxu_seq`` at ROWS = 2. It drives the core port freely and passes on a load-store completion or a
@@ -734,8 +771,32 @@ cycles. The sequencer never drives that, and ``a_drain_spacing`` in ``mxu_arr`` 
 assumes that ops step in order, as the sequencer drives them.
 
 The clock gate of the drain register only saves power. Beat 1 always follows the drain cycle, so a
-copy loaded in every cycle would put the same value on the bus, and no test or proof can tell the
-two apart.
+copy loaded in every cycle would put the same value on the bus, and no proof or check at the ports
+can tell the two apart. Only ``tb_arr`` sees the difference, because it reads the drain registers
+themselves.
+
+mxu_unpk is combinational, and the operand registers and the step controls sit in mxu_arr. They
+take the decode in the cycle after the tile read, so step s still runs in t+2+s and every arr
+task kept its depth. Three tasks prove this register stage at the 2x2 array with no lemma
+assumed:
+
+- operands, the A and B operands at the ports of every cell in each step
+- controls, the step controls of every row and the op on ``o_arr_ctl``, in every cycle and from
+  reset until the first step
+- idle, the valid of every row and the pair and side data of every cell in a cycle without a step
+
+The harness holds the raw slices and the op of the cycle before each step, and a second
+``mxu_unpk`` decodes the held slices, so each cell is compared with the decode of its own row and
+column. The task checks the register stage and its wiring, not the decoder, which the pair proofs
+cover. The expected step controls are built from the held op, not from that decoder. The initial
+state is free, so the controls are proved known and low after reset from any start. In the
+simulation twin the start values are random, because Verilator has no unknown state. The tile
+file register still presents a step in the first cycle of a reset, so the simulation keeps the
+drawn step in that cycle for half of its resets.
+
+The RTL assertions of ``mxu_arr`` compare the operand registers with the decoder output of the
+cycle before, and they are disabled in reset. The zero controls after reset and the hold of the
+side data are therefore checked only by the proofs and the harness simulation.
 
 Every proved sequencer property also stands as a concurrent assertion in the RTL, so it is checked
 in ``tb_seq``, in the sequencer harness simulation and in every top-level test. The twins of the
@@ -847,6 +908,37 @@ Proof list
      - k-induction, depth 6
      - proved
      - ``s_pair_fp_exact``, ``s_drain_fp_exact``
+   * - in every step each cell sees the A operand of its own row and the B operand of its own
+       column, decoded from the slices of the cycle before (``f_operands_step``)
+     - arr operands
+     - k-induction, depth 6
+     - proved
+     - ``s_operands_step``, and ``a_a_opnd_step`` and ``a_b_opnd_step`` in ``mxu_arr``
+   * - the valid, load and FP controls at every cell equal those of the held op, so every row
+       has the same controls, and ``o_arr_ctl`` carries the held op in a step and zero in any
+       other cycle (``f_controls_step``)
+     - arr controls
+     - k-induction, depth 6
+     - proved
+     - ``s_controls_step``, and ``a_row_ctl_equal`` and ``a_row_ctl_decode`` in ``mxu_arr``
+   * - from the reset edge until the first step, the controls at every cell and ``o_arr_ctl``
+       are zero (``f_controls_reset``)
+     - arr controls
+     - k-induction, depth 6
+     - proved
+     - ``s_controls_reset``
+   * - in a cycle without a step, valid is low at every cell and in ``o_arr_ctl``, and every cell
+       keeps its pair and side data across the edge (``f_idle_valid_low``, ``f_idle_holds``)
+     - arr idle
+     - k-induction, depth 6
+     - proved
+     - ``s_idle_valid_low``, ``s_idle_holds``, and ``a_idle_valid_low`` in ``mxu_arr`` and
+       ``a_idle_holds`` in ``mxu_pe``
+   * - the idle cycle after the last step of an op that started in view (``c_idle_after_last``)
+     - arr stage_cover
+     - cover, depth 20
+     - reached
+     - event counts of ``tb_fv_arr``
    * - three drain cover points: the odd cells of an INT and of an FP op move on while the copy
        holds (``c_drain_next_int``, ``c_drain_next_fp``), and a second drain one op later reloads
        the copy with a new value (``c_drain_reuse``)
@@ -861,9 +953,20 @@ Proof list
      - all reached
      - event counts of ``tb_fv_arr``
 
-``make formal`` has 22 items: the 20 tasks of the table and the two harness simulations. The last
-run, with ``FORMAL_JOBS=3`` on the shared 8-core machine at a load average near 10, passed 22 of 22
-in 14 min 14 s of wall time. The five drain tasks took 270 to 370 seconds each.
+``make formal`` has 26 items: the 24 tasks of the table and the two harness simulations. The last
+full run, before the operand registers moved into mxu_arr, was made with ``FORMAL_JOBS=3`` on the
+shared 8-core machine at a load average near 10. It passed 22 of 22 in 14 min 14 s of wall time,
+and the five drain tasks took 270 to 370 seconds each.
+
+After the move we ran the 20 arr tasks and both harness simulations with ``FORMAL_JOBS=2`` beside
+layout runs, at a load average near 15. All 22 items passed in 32 min 25 s of wall time. The seq
+tasks read nothing that changed and were not run again. With two slots the induction of a task
+waits for its base case, so drain0 took 780 seconds (223 s and 546 s), which is 120 seconds short
+of the task limit. The other drain tasks took 329 to 582 seconds, the cell and fp tasks 107 to
+179 seconds, and the four register stage tasks 9 to 23 seconds. Run by itself at a similar load,
+with base case and induction side by side, drain0 took 491 seconds against 414 seconds before the
+move, so the register stage costs it about a fifth more time. The harness simulation was run again after its reset stimulus
+changed, and passed.
 
 Lemmas
 ~~~~~~
@@ -901,6 +1004,72 @@ invariants, so ``make formal`` uses it. The induction tasks run with
 order_bmc and slots_bmc (``abc bmc3``, depth 64, which covers two chained ops of 54 cycles) are
 kept in the same file and are not run by default.
 
+Mutants
+-------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv``, a one-line fault, to its own copy
+of the tree and runs the row's unit testbench on that copy, built at a 4x4 array with the C++ at
+-O0. A row is killed when its test fails, and the test must first pass on an unchanged copy. A
+build error or a run past the wall-clock limit is no kill. At most two rows are waived, each with
+a reason and an equivalence proof that runs every time.
+
+``dv/mutants/draw.sh`` draws the rows. For each quota of a unit and a class it shuffles the
+eligible lines of the unit's files with a fixed seed and applies the first operator of
+``dv/mutants/operators.txt`` that changes the line. A row leaves the table only when it does not
+build or its line is gone, and a later draw only adds rows. A quota may also name one file with no
+file list of its own (``arr`` for ``rtl/mxu_arr.sv``), and its rows come on top of those of the
+unit that holds the file. When a row leaves the table, its quota drops by one, so that the line is
+not drawn again.
+
+When the step controls, the op register and the operand registers moved from ``mxu_unpk`` into
+``mxu_arr``, the old text of every row was still in the RTL, exactly once, so no row left the
+table. The rows on ``mxu_unpk`` kept their line numbers. The line numbers of rows in several other
+files are older than their files, and ``dv/mutants/run.sh`` places such a row at the nearest line
+with its old text. We then drew three rows on ``rtl/mxu_arr.sv`` (quotas ``arr control 2`` and
+``arr datapath 1``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Result
+   * - m32
+     - test enable of the drain register clock gate tied high, so the register loads every cycle
+     - survived the first run, killed once ``tb_arr`` checked the drain registers
+   * - m33
+     - the two inputs of the drain bus multiplexer swapped
+     - does not build, because the operator cut ``pe_out[2*pair][col]`` inside its index. The row
+       left the table, and the control quota of ``arr`` dropped to 1
+   * - m34
+     - beat flag reset to 1
+     - killed in ``tb_arr`` by the assertion ``a_beat1_after_drain``. With assertions off, a
+       planted copy fails the check of the even rows
+
+Note that no operator changes a line of the step control copies, the op register or the operand
+registers. Those lines are plain register transfers, reset values of ``'0`` and a multiplexer
+with ``'0`` on one side. The only line within reach is the test enable of the operand clock gates,
+and its text is the same as that of the drain register gate, so the draw took it once, at the
+drain gate. The moved registers are therefore covered by the ``tb_arr`` checks and the assertions
+of ``mxu_arr``, not by a mutant.
+
+After the move we ran the rows of ``tb_arr`` and ``tb_fpal`` and the new rows with
+``PARALLEL=2 MUTANT_SIZE=4 bash dv/mutants/run.sh build/mut`` and the row names:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Result
+   * - m16, m17, m19 to m25, m31 to m34
+     - 11 killed, m32 survived, m33 does not build
+   * - m16, m22, m24, m25, m31 to m34, with the drain register checks
+     - 7 killed, m33 does not build
+   * - m16, m22, m24, m25, m31, m32, m34, with the operand register check as well
+     - 7 killed
+
+The other rows were not run after the move.
+
 Running
 -------
 
@@ -908,7 +1077,8 @@ Running
 
 - ``JOBS``, the builds and runs at once (every core by default)
 - ``TEST_TIMEOUT``, the limit of one run in seconds (300 by default)
-- ``UNIT_SIZE``, the array size (ROWS = COLS) of ``tb_arr`` and ``tb_res``, full size by default
+- ``UNIT_SIZE``, the array size (ROWS = COLS) of ``tb_arr`` and ``tb_res``, full size by default.
+  Their 2x2 runs ``tb_arr_2`` and ``tb_res_2`` are built whatever the setting
 - ``CXX_OPT``, the C++ optimization of every build (for example ``-O0``)
 
 The test list gives each test and its seed. A test is built and run from the repository root:

@@ -50,10 +50,11 @@ module tb_arr #(
 
   beat_t beat;
   drain_t drain;
-  arr_ctl_t unpk_ctl;
-  pe_ctl_t [ROWS-1:0] pe_ctl;
+  pe_ctl_t pe_ctl;
   a_opnd_t [ROWS-1:0] a_opnd;
   b_opnd_t [COLS-1:0] b_opnd;
+  arr_ctl_t op_gated;
+  arr_ctl_t op_free;
   pe_out_t [ROWS/2-1:0][COLS-1:0] bus_gated;
   pe_out_t [ROWS/2-1:0][COLS-1:0] bus_free;
 
@@ -63,12 +64,9 @@ module tb_arr #(
       .COLS (COLS),
       .LANES(LANES)
   ) u_unpk (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
       .i_arr_ctl(beat.ctl),
       .i_a_slice(beat.a_slice),
       .i_b_slice(beat.b_slice),
-      .o_arr_ctl(unpk_ctl),
       .o_pe_ctl (pe_ctl),
       .o_a_opnd (a_opnd),
       .o_b_opnd (b_opnd)
@@ -83,10 +81,11 @@ module tb_arr #(
       .i_rst_n    (rst_n),
       .i_gate_en  (1'b1),
       .i_drain    (drain),
-      .i_arr_ctl  (unpk_ctl),
+      .i_arr_ctl  (beat.ctl),
       .i_pe_ctl   (pe_ctl),
       .i_a_opnd   (a_opnd),
       .i_b_opnd   (b_opnd),
+      .o_arr_ctl  (op_gated),
       .o_drain_bus(bus_gated)
   );
 
@@ -99,10 +98,11 @@ module tb_arr #(
       .i_rst_n    (rst_n),
       .i_gate_en  (1'b0),
       .i_drain    (drain),
-      .i_arr_ctl  (unpk_ctl),
+      .i_arr_ctl  (beat.ctl),
       .i_pe_ctl   (pe_ctl),
       .i_a_opnd   (a_opnd),
       .i_b_opnd   (b_opnd),
+      .o_arr_ctl  (op_free),
       .o_drain_bus(bus_free)
   );
 
@@ -110,21 +110,52 @@ module tb_arr #(
   // because only the drain buses leave the array and a chained op never drains.
   pe_out_t gated_cell[ROWS][COLS];
   pe_out_t free_cell [ROWS][COLS];
+  pe_ctl_t gated_step[ROWS][COLS];  // step controls at the cell ports
+  pe_ctl_t free_step [ROWS][COLS];
 
   for (genvar row = 0; row < ROWS; row++) begin : g_copy_row
     for (genvar col = 0; col < COLS; col++) begin : g_copy_col
       assign gated_cell[row][col] = u_arr_gated.g_row[row].g_col[col].u_pe.o_pe;
       assign free_cell[row][col]  = u_arr_free.g_row[row].g_col[col].u_pe.o_pe;
+      assign gated_step[row][col] = {
+        u_arr_gated.g_row[row].g_col[col].u_pe.i_valid,
+        u_arr_gated.g_row[row].g_col[col].u_pe.i_load,
+        u_arr_gated.g_row[row].g_col[col].u_pe.i_fp
+      };
+      assign free_step[row][col] = {
+        u_arr_free.g_row[row].g_col[col].u_pe.i_valid,
+        u_arr_free.g_row[row].g_col[col].u_pe.i_load,
+        u_arr_free.g_row[row].g_col[col].u_pe.i_fp
+      };
     end
+  end
+
+  a_opnd_t gated_a[ROWS];  // operand registers
+  a_opnd_t free_a [ROWS];
+  b_opnd_t gated_b[COLS];
+  b_opnd_t free_b [COLS];
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_copy_a
+    assign gated_a[row] = u_arr_gated.g_a_reg[row].opnd_r;
+    assign free_a[row]  = u_arr_free.g_a_reg[row].opnd_r;
+  end
+
+  for (genvar col = 0; col < COLS; col++) begin : g_copy_b
+    assign gated_b[col] = u_arr_gated.g_b_reg[col].opnd_r;
+    assign free_b[col]  = u_arr_free.g_b_reg[col].opnd_r;
   end
 
   pe_out_t gated_bus[PAIRS][COLS];
   pe_out_t free_bus [PAIRS][COLS];
+  pe_out_t gated_odd[PAIRS][COLS];  // drain registers
+  pe_out_t free_odd [PAIRS][COLS];
 
   for (genvar pair = 0; pair < PAIRS; pair++) begin : g_copy_pair
     for (genvar col = 0; col < COLS; col++) begin : g_copy_col
       assign gated_bus[pair][col] = bus_gated[pair][col];
       assign free_bus[pair][col]  = bus_free[pair][col];
+      assign gated_odd[pair][col] = u_arr_gated.g_pair[pair].g_col[col].odd_r;
+      assign free_odd[pair][col]  = u_arr_free.g_pair[pair].g_col[col].odd_r;
     end
   end
 
@@ -157,6 +188,7 @@ module tb_arr #(
   // Kept in a class, whose methods are compiled once rather than expanded at every call.
   class arr_stimulus;
     beat_t script[$];
+    bit in_reset[$];  // reset driven with the beat of the same index
     arr_check checks[$];
     win_t acc_model[ROWS][COLS];
     fp_side_t side_model[ROWS][COLS];
@@ -167,6 +199,7 @@ module tb_arr #(
     int store_slots;
     int zero_first_ops;
     int zero_step_ops;
+    int reset_cycles;
     int start_cycle;
 
     function new(int first_cycle);
@@ -320,7 +353,7 @@ module tb_arr #(
           next.a_slice[row] = a_tile[row][SLICE_BITS*step+:SLICE_BITS];
           next.b_slice[row] = b_tile[row][SLICE_BITS*step+:SLICE_BITS];
         end
-        script.push_back(next);
+        push(next, 1'b0);
       end
 
       // A chained op takes over the pair in the drain cycle of the op ahead of it.
@@ -384,6 +417,11 @@ module tb_arr #(
       op_count++;
     endtask
 
+    function automatic void push(beat_t next, bit reset_on);
+      script.push_back(next);
+      in_reset.push_back(reset_on);
+    endfunction
+
     // Random bits for every field of a beat, 33 words for the full-size one
     function automatic beat_t random_beat();
       return beat_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
@@ -398,7 +436,7 @@ module tb_arr #(
       for (int i = 0; i < cycles; i++) begin
         idle = random_beat();
         idle.ctl = '0;
-        script.push_back(idle);
+        push(idle, 1'b0);
       end
       prev_int = 1'b0;
     endtask
@@ -412,9 +450,26 @@ module tb_arr #(
         store.ctl.store = 1'b1;
         store.ctl.step = step_t'(step);
         store.ctl.chain_start = 1'b1;
-        script.push_back(store);
+        push(store, 1'b0);
       end
       store_slots++;
+      prev_int = 1'b0;
+    endtask
+
+    // Reset of an idle array while the tile file presents array steps. The first step sets
+    // valid, load and fp, so a step control that missed the reset would show.
+    task automatic add_reset(int cycles);
+      beat_t step;
+      for (int i = 0; i < cycles; i++) begin
+        step = random_beat();
+        step.ctl.valid = 1'b1;
+        step.ctl.store = 1'b0;
+        step.ctl.step = step_t'(i);
+        step.ctl.fmt = (i == 0) ? FMT_E4M3 : random_fmt();
+        step.ctl.chain_start = 1'b1;
+        push(step, 1'b1);
+      end
+      reset_cycles += cycles;
       prev_int = 1'b0;
     endtask
 
@@ -452,6 +507,9 @@ module tb_arr #(
       add_op(FMT_E5M2, 1'b1, 1'b1, 1'b1, DATA_NEG_ZERO, DATA_NEG_ZERO);
       add_idle(3);
 
+      // directed: a one-cycle reset, and the next op in the first cycle after it
+      add_reset(1);
+
       // directed: back-to-back drains in every format, each op reloading the drain registers
       for (int f = 0; f < FORMATS; f++) begin
         for (int op = 0; op < 3; op++) begin
@@ -470,6 +528,7 @@ module tb_arr #(
       add_op(FMT_INT8, 1'b1, 1'b1, 1'b0, DATA_RANDOM, DATA_RANDOM);
       add_op(FMT_INT8, 1'b0, 1'b0, 1'b1, DATA_ZERO_FIRST, DATA_RANDOM);
       add_idle(3);
+      add_reset(3);
 
       // random mix
       for (int i = 0; i < N_RANDOM_OPS; i++) begin
@@ -541,6 +600,17 @@ module tb_arr #(
   int odd_beats;
   int held_copies;  // beat 1 while the odd cells already hold the next op
   int reloads[FORMATS];  // drains one op after the last that give the copy a new value
+  arr_check last_check;  // the op the accumulators hold, none after a reset
+  arr_check copy_check;  // the op the drain registers hold, none after a reset
+  int copy_checks;
+  a_opnd_t last_a[2][ROWS];  // operand registers of both arrays in the cycle before
+  b_opnd_t last_b[2][COLS];
+  int operand_holds;
+  int idle_checks;
+  int idle_after_op;  // idle checks in the cycle after the last step of an op
+  int reset_checks;
+  beat_t last_beat;  // the beat and reset that the registers took at the last edge
+  bit last_reset;
 
   // CHECKS
   // The loops over cells and pairs are kept as loops in the C++. Unrolled at full size into
@@ -676,6 +746,138 @@ module tb_arr #(
     odd_beats++;
   endtask
 
+  // Every cell and the op register against the beat and reset of the cycle before.
+  task automatic check_controls(beat_t last, bit last_reset);
+    bit       array_step;
+    pe_ctl_t  want;
+    arr_ctl_t want_op;
+    array_step = !last_reset && last.ctl.valid && !last.ctl.store;
+    want.valid = array_step;
+    want.load = array_step && last.ctl.chain_start && last.ctl.step == '0;
+    want.fp = array_step && last.ctl.fmt inside {FMT_E4M3, FMT_E5M2};
+    want_op = array_step ? last.ctl : '0;
+    if (op_gated !== want_op || op_free !== want_op) begin
+      fail($sformatf("op register %h (gated) %h (free), expected %h", op_gated, op_free, want_op));
+    end
+    /*verilator unroll_disable*/
+    for (int row = 0; row < ROWS; row++) begin
+      /*verilator unroll_disable*/
+      for (int col = 0; col < COLS; col++) begin
+        if (gated_step[row][col] !== want || free_step[row][col] !== want) begin
+          fail($sformatf(
+               "PE(%0d,%0d) step control %b (gated) %b (free), expected %b",
+               row,
+               col,
+               gated_step[row][col],
+               free_step[row][col],
+               want
+               ));
+        end
+      end
+    end
+  endtask
+
+  // With no step the accumulators hold the result of the last op.
+  task automatic check_idle(arr_check check);
+    /*verilator unroll_disable*/
+    for (int row = 0; row < ROWS; row++) begin
+      /*verilator unroll_disable*/
+      for (int col = 0; col < COLS; col++) begin
+        win_t pair;
+        bit   held;
+        pair = win_t'(gated_cell[row][col].sum + gated_cell[row][col].carry);
+        held = same_result(check.fmt, pair, check.acc[row][col]);
+        if (check.fmt inside {FMT_E4M3, FMT_E5M2}) begin
+          held = held && gated_cell[row][col].side === check.side[row][col];
+        end
+        if (!held) begin
+          fail($sformatf(
+               "idle PE(%0d,%0d) moved from op %0d %s, holds %h expected %h",
+               row,
+               col,
+               check.op,
+               check.fmt.name(),
+               pair,
+               check.acc[row][col]
+               ));
+        end
+      end
+    end
+    idle_checks++;
+  endtask
+
+  // The operand registers take their clock only for a step, reset or not.
+  task automatic check_operands(bit hold);
+    /*verilator unroll_disable*/
+    for (int row = 0; row < ROWS; row++) begin
+      if (hold && (gated_a[row] !== last_a[0][row] || free_a[row] !== last_a[1][row])) begin
+        fail($sformatf("A operand register %0d changed with no step", row));
+      end
+      last_a[0][row] = gated_a[row];
+      last_a[1][row] = free_a[row];
+    end
+    /*verilator unroll_disable*/
+    for (int col = 0; col < COLS; col++) begin
+      if (hold && (gated_b[col] !== last_b[0][col] || free_b[col] !== last_b[1][col])) begin
+        fail($sformatf("B operand register %0d changed with no step", col));
+      end
+      last_b[0][col] = gated_b[col];
+      last_b[1][col] = free_b[col];
+    end
+    if (hold) operand_holds++;
+  endtask
+
+  // Outside beat 1 every bus carries its even row, in reset too.
+  task automatic check_even_rows();
+    /*verilator unroll_disable*/
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      /*verilator unroll_disable*/
+      for (int col = 0; col < COLS; col++) begin
+        if (gated_bus[pair][col] !== gated_cell[2*pair][col] ||
+            free_bus[pair][col] !== free_cell[2*pair][col]) begin
+          fail($sformatf("bus (%0d,%0d) is not row %0d outside beat 1", pair, col, 2 * pair));
+        end
+      end
+    end
+  endtask
+
+  // The drain registers load in beat 0 only, so they hold the odd rows of the last drain
+  // while the odd cells move on.
+  task automatic check_copies(arr_check check);
+    /*verilator unroll_disable*/
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      /*verilator unroll_disable*/
+      for (int col = 0; col < COLS; col++) begin
+        win_t gated_value;
+        win_t free_value;
+        win_t want;
+        bit   held;
+        gated_value = win_t'(gated_odd[pair][col].sum + gated_odd[pair][col].carry);
+        free_value = win_t'(free_odd[pair][col].sum + free_odd[pair][col].carry);
+        want = check.acc[2*pair+1][col];
+        held = same_result(check.fmt, gated_value, want) &&
+            same_result(check.fmt, free_value, want);
+        if (check.fmt inside {FMT_E4M3, FMT_E5M2}) begin
+          held = held && gated_odd[pair][col].side === check.side[2*pair+1][col] &&
+              free_odd[pair][col].side === check.side[2*pair+1][col];
+        end
+        if (!held) begin
+          fail($sformatf(
+               "drain register (%0d,%0d) holds %h (gated) %h (free), not row %0d of op %0d, %h",
+               pair,
+               col,
+               gated_value,
+               free_value,
+               2 * pair + 1,
+               check.op,
+               want
+               ));
+        end
+      end
+    end
+    copy_checks++;
+  endtask
+
   // Gating must never change what the array holds or drives, in any cycle.
   function automatic bit outputs_differ(pe_out_t gated, pe_out_t free);
     return win_t'(gated.sum + gated.carry) !== win_t'(free.sum + free.carry) ||
@@ -715,19 +917,36 @@ module tb_arr #(
     stim = new(cycle);
     stim.build_script();
     checks = stim.checks;
+    last_beat = '0;
+    last_reset = 1'b0;
 
     // The drain of an op is driven in its t+18, the cycle of its check.
     foreach (stim.script[i]) begin
+      bit op_ended;
       if (cycle != stim.start_cycle + i) fail("script out of step");
+      check_controls(last_beat, last_reset);
+      check_operands(i > 0 && !(last_beat.ctl.valid && !last_beat.ctl.store));
+      if (last_reset) begin
+        reset_checks++;
+        last_check = null;
+        copy_check = null;
+      end
       drain = '0;
       if (odd_check != null) begin
         check_odd_beat(odd_check);
-        odd_check = null;
+        copy_check = odd_check;
+        odd_check  = null;
+      end else begin
+        check_even_rows();
       end
+      if (copy_check != null) check_copies(copy_check);
+      op_ended = 1'b0;
       if (checks.size() > 0 && checks[0].cycle == cycle) begin
         arr_check check;
         check = checks.pop_front();
         check_slot(check);
+        last_check = check;
+        op_ended   = 1'b1;
         if (check.drain) begin
           check_even_beat(check);
           drain.valid = 1'b1;
@@ -736,8 +955,15 @@ module tb_arr #(
           odd_check = check;
         end
       end
+      if (last_check != null && !(last_beat.ctl.valid && !last_beat.ctl.store)) begin
+        check_idle(last_check);
+        if (op_ended) idle_after_op++;
+      end
       if (checks_done > 0) check_gating();
       beat = stim.script[i];
+      rst_n = !stim.in_reset[i];
+      last_beat = beat;
+      last_reset = stim.in_reset[i];
       @(negedge clk);
     end
 
@@ -751,6 +977,17 @@ module tb_arr #(
            stim.store_slots,
            stim.zero_first_ops,
            stim.zero_step_ops
+           ));
+    end
+    if (reset_checks != stim.reset_cycles || reset_checks == 0 || idle_after_op == 0 ||
+        copy_checks == 0 || operand_holds == 0) begin
+      fail($sformatf(
+           "coverage: %0d of %0d reset cycles, %0d idle after an op, %0d copy, %0d operand holds",
+           reset_checks,
+           stim.reset_cycles,
+           idle_after_op,
+           copy_checks,
+           operand_holds
            ));
     end
     if (drains != stim.op_count - stim.chained_ops || odd_beats != drains ||
@@ -773,6 +1010,10 @@ module tb_arr #(
     $display("%0d drains, %0d held copies, reloads INT8 %0d INT4 %0d E4M3 %0d E5M2 %0d", drains,
              held_copies, reloads[FMT_INT8], reloads[FMT_INT4], reloads[FMT_E4M3],
              reloads[FMT_E5M2]);
+    $display("%0d idle cycles checked, %0d of them after an op, %0d reset cycles", idle_checks,
+             idle_after_op, reset_checks);
+    $display("%0d cycles with the drain registers checked, %0d with the operand registers held",
+             copy_checks, operand_holds);
     $display("RESULT: PASS tb_arr");
     $finish;
   end

@@ -16,7 +16,7 @@ move through a 64-byte tagged, out-of-order port to the core's load-store unit.
               mxu_trf (8 input tiles, 16 skewed banks) +--> mxu_res (2 halves: C rows, CPA, FP32 round)
                  | A and B K-slices (2 x 16 x 4 B)            ^ 8 x 16 drain buses, two beats
                  v                                            |
-              mxu_unpk (decode, Booth encode, broadcast) --> mxu_arr (16x16 mxu_pe, each with mxu_fpal)
+              mxu_unpk (decode, Booth encode) -------------> mxu_arr (operand registers, 16x16 mxu_pe with mxu_fpal)
 ```
 
 ## Features
@@ -35,6 +35,8 @@ move through a 64-byte tagged, out-of-order port to the core's load-store unit.
 - The two rows of each row pair share one drain bus per column and leave the array in two beats,
   the odd row from a register beside the pair, into result lanes in two halves at opposite edges
   of the array. The specification counts the full-size wiring against the routing tracks.
+- The operands of a step are decoded in mxu_unpk, which has no register, and held in one
+  register per A row and per B column in mxu_arr, placed at the middle of its line.
 - Accumulator clock gating on zero Booth digits, switched by CFG, with identical results and timing.
 - CSRs (ID, CFG, FFLAGS, RESTART, FAULT_INFO, STATUS) and a C register header in
   include/mxu_regs.h.
@@ -62,10 +64,11 @@ run, coverage check, proof task and mutant.
 | make coverage | the runs of make test built with line and user coverage, failing on a failed test, on less than 90% of the lines or branches of rtl/, or on a cover point of the test plan that is neither hit nor waived |
 | make elab | Yosys reads the design at 4x4 and 2x2 and checks for latches, loops, undriven and multiply driven nets |
 | make formal | SymbiYosys proofs at a 2x2 array, and the same properties as concurrent assertions in Verilator |
-| make mutants | the 30 one-line RTL faults of dv/mutants/mutants.tsv against their unit tests, and the proof of the waived row |
+| make mutants | the 32 one-line RTL faults of dv/mutants/mutants.tsv against their unit tests, and the proof of the waived row |
 | make model | the two Murphi models (needs the Debian package rumur), outside CI |
 | make synth | full-size synthesis for ASAP7 and OpenSTA at the slow corner, outside CI |
 | make pnr | routed layout unit by unit at a 4x4 array in the OpenROAD flow for ASAP7, then make gl, outside CI |
+| make arr_full | mxu_arr at full size through global routing, with its wire figures, outside CI |
 | make gl | the 4x4 netlist from unknown state in Icarus with one INT8 tile multiply, outside CI |
 
 .ci/run calls `make -k -j N --output-sync=target ci`, where N is the number of cores. The five
@@ -93,33 +96,38 @@ Targets are the specification's. The test figures come from the runs of the last
 | back-to-back MMAs on different C tiles, drains reusing the drain registers | every 16 cycles | 16 cycles in every format | `make coverage`, drain_reuse |
 | tile load bandwidth, LSU latency uniform 4 to 30 cycles | at least 60 B/cycle | 62.4 B/cycle | `make coverage`, load_bw |
 | double-buffered load and compute loop | none (figure only) | 50.4% array busy, 32.2 B/cycle | `make coverage`, dbuf_stream |
-| tests | all pass | 79 of 79 (9 unit testbenches, 70 top-level runs) | `make coverage` |
-| lines of rtl/ with a coverage point | at least 90% | 100.0% (1,023 of 1,023) with the two listed exclusions | `make coverage` |
+| tests | all pass | 85 of 85 (9 unit testbenches, with tb_arr and tb_res also at 2x2, and 74 top-level runs) | `make coverage` |
+| lines of rtl/ with a coverage point | at least 90% | 100.0% (1,032 of 1,032) with the two listed exclusions | `make coverage` |
 | branches of rtl/ | at least 90% | 100.0% (352 of 352) with the two listed exclusions | `make coverage` |
 | cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` |
-| proof tasks and harness simulations | all pass | 22 of 22 (20 tasks, 2 harness simulations) | `make formal` |
-| mutants | every row killed, at most two waived | 29 killed, 1 waived (m28, proved equivalent) | `make mutants` |
-| .ci/run wall time | about 30 minutes | 24 min 26 s, beside a layout run at low priority | `.ci/run` |
+| proof tasks and harness simulations | all pass | 26 of 26 (24 tasks, 2 harness simulations) | `make formal` |
+| mutants | every row killed, at most two waived | 31 killed, 1 waived (m28, proved equivalent) | `make mutants` |
+| .ci/run wall time | about 30 minutes | 33 min 48 s, beside four layout and synthesis runs at lower priority | `.ci/run` |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` |
 | cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops) | `make synth` |
-| 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` |
-| cells, 4x4 netlist | none | 227,528 (32 RAM black boxes) | `make gl` |
+| 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset, on the RTL before the operand registers moved (not run on this tree) | `make gl` |
+| cells, 4x4 netlist | none | 227,528 (32 RAM black boxes), RTL before the move | `make gl` |
 
-That .ci/run, on a clean clone with an empty HOME, printed 135 passed, 0 failed. Its targets ran
-side by side on 8 cores while the layout of mxu_trf_4 ran at a lower scheduling priority. Its
-longest step was the full-size top-level build with coverage (1,027 s). The checker loops of
-tb_arr and the row and column loops of tb_res are kept rolled, because unrolled they made one C++
-function that took 16 of the 17 minutes of the tb_arr build in the run before.
+That .ci/run, on a clean clone with an empty HOME, printed 147 passed, 0 failed. It ran on 8
+cores beside the full-size mxu_arr layout, two 4x4 unit layouts and a synthesis run, all at a
+lower scheduling priority, and it took 33 min 48 s, past the half hour. Its longest step was the
+full-size top-level build with coverage (1,703 s, against 1,027 s in the run before on a quieter
+machine). The checker loops of tb_arr and the row and column loops of tb_res are kept rolled,
+because unrolled they made one C++ function that took 16 of the 17 minutes of the tb_arr build in
+an earlier run.
 
 `make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed in
 their own runs and stand in the block run as timing models. Its first run on the drain design
 missed by 97.0 ps on the lane valid of mxu_res, one gate that drove all 128 lanes from the drain
 flop of mxu_seq. mxu_res now takes the drain a cycle early into one copy of the lane controls per
-row pair, and the figures above are from the run after that change. The worst path of the block is
-`i_mem_req_ready` into the tag table of mxu_ldst. The dbuf_stream figure is bounded by the port,
+row pair. The figures above are from the run of this tree, after the operand registers moved
+(1,320 s on three jobs). The worst path of the block is still `i_mem_req_ready` into the tag table
+of mxu_ldst. Without wires, the t+1 path into the operand registers has +1,457.3 ps, from the op
+register of mxu_trf through the decode of mxu_unpk to an A register of mxu_arr. The dbuf_stream figure is bounded by the port,
 because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1 KiB in 16 cycles.
 
-`make coverage` runs 9 unit testbenches and 70 top-level runs at fixed seeds from random initial
+`make coverage` runs 9 unit testbenches (tb_arr and tb_res at full size and at 2x2) and 74 top-level
+runs at fixed seeds from random initial
 state. Thirteen of the top-level runs are constrained-random tests (crand_*), which draw micro-ops,
 tile images and the behaviour of the core and LSU models from classes with constraints. Verilator
 places coverage points only in procedural code, so continuous assignments (most of the array
@@ -133,20 +141,26 @@ the odd row's pair as it stood in the drain cycle in beat 1, so the drained sum 
 same moduli (k-induction, drain0, drain1, drainfp0 and drainfp1), and a cover task reaches a drain
 whose odd cells move on while the copy holds and a second drain that reloads it. The queue issues in
 order with nothing lost or doubled (k-induction). No read sees a tile with a write in flight, and
-every issued op runs in its fixed slot (PDR, unbounded). Every proved property also runs as a
-concurrent assertion in a Verilator simulation of the same harness, in the same target, and all
-but the 3:2 level lemma stand as assertions in the RTL, which every test runs. The proof list is in
+every issued op runs in its fixed slot (PDR, unbounded). In every array step each cell sees the
+operands decoded from its own row's and column's slices of the cycle before, the step controls of
+every row equal the registered op, and the controls are low from reset to the first step and
+after the last, with every accumulator holding (k-induction, operands, controls and idle). Every
+proved property also runs as a concurrent assertion in a Verilator simulation of the same harness,
+in the same target, and all but three (Known issues) stand as assertions in the RTL, which every
+test runs. The proof list is in
 the Formal proofs section of the verification plan.
 
 `make mutants` applies each row of dv/mutants/mutants.tsv to its own copy of the tree and builds and
 runs the row's unit testbench from that copy. The array and result-stage testbenches are built at a
 4x4 array and the C++ at -O0, and the builds share the target's job slots. Every catching test must
 first pass on an unmutated copy built the same way. A build error or a run past its wall-clock limit
-is no kill. The table is unchanged since it was committed, and the old text of every row is still in
-the RTL. The m28 row changes `<` to `<=` in the C shift clamp of mxu_res_lane, where both branches
+is no kill. Rows were only added to the table after it was committed, and the old text of every row is still
+in the RTL. When the operand registers moved into mxu_arr, the script drew three more rows on
+that file by the same rule (m32 to m34). m33 cut an index in half and did not build, so it left
+the table. The m28 row changes `<` to `<=` in the C shift clamp of mxu_res_lane, where both branches
 give a shift of 0 at the boundary. It is waived in dv/mutants/waivers.tsv, and its Yosys proof
 (dv/mutants/m28_equiv.ys, equiv_make, equiv_simple and equiv_induct) runs in every `make mutants`
-and fails the target if a cell stays unproven. The drawing rule of dv/mutants/draw.sh puts 15 rows
+and fails the target if a cell stays unproven. The drawing rule of dv/mutants/draw.sh put the first 15 rows
 in control logic and 15 in the datapath by file and keyword. Read line by line, m10 (the row address
 adder), m12 (an ID field shift) and m14 (a rotator mux, which the rule counts as control because the
 word stage contains tag) are datapath, and m20 (a side-register enable) is control, so by that
@@ -154,9 +168,8 @@ reading 13 rows are in control logic and 17 in the datapath.
 
 `make gl` synthesizes the 4x4 top flat for ASAP7 with the RAM wrapper kept as a black box, and runs
 the netlist in Icarus Verilog with the platform's cell models and the behavioural RAM, from unknown
-state. Its last synthesis, of this RTL beside the layout runs, took 1,549 s, and the Icarus compile
-and run took 34 s and 34 s. The testbench then changed in form only (one per-cycle task), and
-`make gl GL_STEPS=sim` on this tree ran it against the same netlist and passed.
+state. It was not run after the operand registers moved. Its last synthesis, of the RTL before
+the move, took 1,549 s, and the Icarus compile and run took 34 s and 34 s.
 `make gl GL_STEPS=rtl` runs the same testbench on the RTL in Verilator.
 
 `make model` checks the two Murphi models of the memory-port protocol.
@@ -172,93 +185,161 @@ fast (BC) corners.
 Every port delay is given against a virtual clock, port_clock, whose source latency stands for
 the insertion delay of the core's flops on the same tree (Port timing in the interface document).
 A unit port has no block-level constraint, so it takes the unit-port delays of the SDC (20% of
-the cycle at most, 25 ps in and 0 ps out at least). Before clock tree synthesis the latency is a
-100 ps budget. After it, syn/pnr/port_latency.tcl runs in place of the stock repair. It sets the
-unit's own mean insertion delay at the slow corner as the latency, raises the minimum output delay
-by the gap to the fast-corner mean, and then repairs. Each unit's signoff writes one input and one
-output path with the latency, and report.py fails without them.
+the cycle at most, 25 ps in and 0 ps out at least), except the ports of the decode cycle t+1
+(mxu_trf slices out, mxu_unpk in and out, mxu_arr operands in), which take the budgets of the
+Operand path section of the specification. Before clock tree synthesis the latency is a 100 ps
+budget. After it, syn/pnr/port_latency.tcl runs in place of the stock repair. It sets the unit's
+own mean insertion delay at the slow corner as the latency, raises the minimum output delay by the
+gap to the fast-corner mean, and then repairs. mxu_unpk has no register since the operand
+registers moved into mxu_arr, so it keeps the 100 ps budget, and the report marks its latency as
+the budget and every other as measured. Each unit's signoff writes one input and one output path
+with the latency, and report.py fails without them.
 
 - mxu_pe (with its mxu_fpal) and mxu_res_lane are laid out alone with no signal above M4, a power
   grid of their own up to M4 (syn/pnr/pdn_leaf.tcl) and pins on the edges that face their buses
   (syn/pnr/pins.tcl). Their abstracts are placed as macros in mxu_arr (16) and mxu_res (8)
-  with an 8 um halo, so that the parent's own cells (drain registers, C tiles) sit in channels
-  between them. The parent grid (syn/pnr/pdn_leaves.tcl) feeds the leaves' M4 pins from sparse M5
-  stripes and leaves M7 free for signals.
+  by syn/pnr/grid.tcl, on a grid with an 8 um channel between neighbours and a 2 um halo, each
+  origin on the pitch of the leaf's pin layers. The die of these two units follows from the grid.
+  The parent grid (syn/pnr/pdn_leaves.tcl) feeds the leaves' M4 pins from sparse M5 stripes and
+  leaves M7 free for signals.
+- In mxu_arr, syn/pnr/arr_registers.tcl moves each operand register to the middle of its line
+  after global placement, because the placer would leave it beside the entry. The B operands and
+  the drain buses of the first half of the row pairs are on the top edge, the A operands and the
+  controls on the left edge, and the other drain buses on the bottom edge.
+- mxu_res places the lanes of each half in a row at the edge where that half's drain buses enter
+  (half 1 mirrored), with a 30 um band for the C tiles between the halves, and takes its pins on
+  the matching edges.
 - mxu_trf places its 32 banks as fakeregfile_32x46 macros through the RAM wrapper of make synth.
-- syn/pnr/pins.tcl also puts the B operands of mxu_arr on its top edge, the A operands and the
-  controls on its left edge and the drain buses on its bottom edge. mxu_arr is laid out at 50%
-  utilization, the leaves at 35% and the other units at 40%.
-- mxu_seq, mxu_ldst, mxu_unpk and mxu_csr are laid out flat.
+- mxu_seq, mxu_ldst, mxu_unpk and mxu_csr are laid out flat at 40% utilization, the leaves at 35%.
 - The reset port is a false path during the floorplan repair, because its net has no buffers
   before placement. The exception is removed before the floorplan SDC is written, so every later
   stage times the reset.
 - `make pnr` lays out PNR_JOBS units at once (3 by default), each on at most MXU_CORES cores (4
   by default) and from its own copy of rtl/ and syn/. The default unit list puts the longest run
   first and each leaf before the unit that places it, which starts only when the leaf's run has
-  ended.
+  ended. A leaf left out of the list is taken from its last passed run.
 
 A unit passes when every net is routed, the router reports no DRC violation, the worst setup and
 hold slack are 0 ps or more at WC and BC, and every data port has an input or output delay.
 syn/pnr/report.py prints the figures below from the flow's reports and fails on a missing report,
 an unparsed line or any missed criterion. The cell count and area leave out fillers and tap cells,
-the port latency is the slow-corner mean insertion delay set after clock tree synthesis, and
-slacks are in ps.
+the port latency is the slow-corner mean insertion delay set after clock tree synthesis (measured)
+or the 100 ps budget (budget), and slacks are in ps.
 
-The figures below are from one complete `make pnr` (PNR_JOBS=3, MXU_CORES=4) on this tree, with
-one difference. In that run the release field of the ID register read 0x10, a constant of
-mxu_csr only, and it reads 0x01 here because the block is not released. The run failed on
-mxu_arr_4, so its closing `make gl` did not run. `make gl` was run on its own on this tree and
-passes (Measured results).
+No complete `make pnr` ran on this tree. The table gives each unit's last passed run. mxu_pe,
+mxu_res_lane and mxu_unpk_4 were laid out on this tree. mxu_ldst_4, mxu_seq_4 and mxu_csr_4 are
+from the complete `make pnr` of the tree before the operand registers moved, whose RTL and
+constraints for these three units are unchanged. mxu_trf_4, mxu_arr_4 and mxu_res_4 have no
+passed run on this tree.
 
 | unit | cells | macros | area (um2) | port latency | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | no delay | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| mxu_pe | 7,101 | 0 | 866.7 | 216.4 | +603.5 | +105.8 | +1254.8 | +39.2 | 0 | 0 | 0 | pass |
-| mxu_res_lane | 6,995 | 0 | 858.8 | 138.7 | +277.1 | +81.9 | +1110.5 | +50.3 | 0 | 0 | 0 | pass |
-| mxu_ldst_4 | 30,595 | 0 | 4,246.0 | 296.7 | +391.0 | +82.4 | +641.7 | +0.5 | 0 | 0 | 0 | pass |
-| mxu_unpk_4 | 8,680 | 0 | 1,154.5 | 162.1 | +873.6 | +85.5 | +1374.4 | +38.1 | 0 | 0 | 0 | pass |
-| mxu_seq_4 | 9,402 | 0 | 1,420.4 | 200.8 | +336.8 | +84.6 | +426.5 | +34.4 | 0 | 0 | 0 | pass |
-| mxu_csr_4 | 306 | 0 | 38.3 | 86.1 | +1505.4 | +76.0 | +1596.2 | +52.2 | 0 | 0 | 0 | pass |
-| mxu_arr_4 | - | 16 | - | - | - | - | - | - | - | - | - | fail (global placement diverged) |
-| mxu_res_4 | - | 8 | - | - | - | - | - | - | - | - | - | no figure (stopped in detailed routing) |
-| mxu_trf_4 | 12,713 | 32 | 4,406.8 | 253.7 | +891.2 | +83.7 | +1331.2 | +4.3 | 0 | 0 | 0 | pass |
+| mxu_pe | 7,101 | 0 | 866.7 | 216.4 measured | +603.5 | +105.8 | +1254.8 | +39.2 | 0 | 0 | 0 | pass |
+| mxu_res_lane | 6,995 | 0 | 858.8 | 138.7 measured | +277.1 | +81.9 | +1110.5 | +50.3 | 0 | 0 | 0 | pass |
+| mxu_unpk_4 | 6,709 | 0 | 650.2 | 100.0 budget | +197.0 | +117.2 | +672.0 | +67.6 | 0 | 0 | 0 | pass |
+| mxu_ldst_4 | 30,595 | 0 | 4,246.0 | 296.7 measured | +391.0 | +82.4 | +641.7 | +0.5 | 0 | 0 | 0 | pass (earlier tree) |
+| mxu_seq_4 | 9,402 | 0 | 1,420.4 | 200.8 measured | +336.8 | +84.6 | +426.5 | +34.4 | 0 | 0 | 0 | pass (earlier tree) |
+| mxu_csr_4 | 306 | 0 | 38.3 | 86.1 measured | +1505.4 | +76.0 | +1596.2 | +52.2 | 0 | 0 | 0 | pass (earlier tree) |
+| mxu_trf_4 | - | 32 | - | - | - | - | - | - | - | - | - | no figure (detailed routing in its third pass at the close) |
+| mxu_arr_4 | - | 16 | - | 605.1 measured | - | - | - | - | - | - | - | miss: detailed routing stopped at 20% of its first pass, 7.8 GB |
+| mxu_res_4 | - | 8 | - | - | - | - | - | - | - | - | - | no figure |
 
-- mxu_trf_4 has the thinnest BC hold margin after mxu_ldst_4 (+4.3 ps).
-- mxu_ldst_4 met hold at both corners with no hold buffer: the repair after clock tree synthesis
-  and the one after global routing found no hold violation. Its BC hold margin is +0.5 ps.
-  Detailed routing took 1 h 55 min and seven passes (8,178 violations after the first, 0 after
-  the last) with a peak of 10.7 GB.
-- Every unit that passes shows one input and one output path with the port clock latency in its
-  signoff report (7_port_paths.txt).
-- The mxu_pe abstract is 51.05 um square, and it blocks M1 to M4 only.
-- mxu_arr_4 misses after two attempts. The first, at 40% utilization with the pins left to the
-  flow, had no overflow in global routing (M5 11.7%, M6 11.0%, M7 1.2%), and the repair after
-  global routing ended at -48.0 ps WC setup on 9 endpoints, worst at
-  g_row[3].g_col[1].u_pe/i_b[33]. That path is the B broadcast from i_b_opnd at the unit edge
-  through six buffers (580 ps) across a 326 um core, into a PE whose timing model needs i_b
-  1,177 ps before the clock. That run was stopped after global routing, and its slack is the best
-  figure. The second, in this run, put the B operands on the top edge (syn/pnr/pins.tcl) at 50%
-  utilization. Its global placement diverged (GPL-0305) after 4,130 iterations, with 938 um2 of
-  the unit's own cells between the 16 PE macros and their halos, inflated by 65% for routability
-  and 33% for timing.
-- mxu_res_4 did not finish in two attempts. The first was stopped in detailed routing in an
-  earlier run. In this run its detailed routing was killed when the machine ran out
-  of memory, at 20% of the first pass and 13.7 GB, beside the detailed routing of mxu_ldst_4. It
-  was started again from its global route with two threads, reached 30% of the first pass with
-  1,099 violations at 15.1 GB, and was stopped to leave the machine to the test runs, so it has no
-  figure. It had no setup or hold violation after clock tree synthesis and no overflow in global
-  routing (M2 10.4%), and the repair after global routing started from 22 hold endpoints. Why its
-  router needs half again the memory of mxu_ldst_4 (10.7 GB) was not looked into.
+- The mxu_pe abstract is 51.05 um square and blocks M1 to M4 only. The mxu_res_lane abstract is
+  51.5 um square.
+- mxu_unpk_4 has no register, so its port clock keeps the 100 ps budget. Its decode takes 853 ps
+  of the 1,050 ps that the budget gives it.
+- mxu_trf_4 with the decode-cycle budget: its global route had no overflow, and after its repair +6.7 ps
+  WC setup and +19.0 ps WC hold. The first run with these budgets, at 450 ps for the unit, missed
+  by 23.5 ps on the RAM-to-slice path (218 ps RAM, 228 ps rotation and buffer, RAM clock 28 ps
+  after the mean), and the budget became 500 ps. Its detailed routing was in its third pass when
+  this tree was closed, so it has no routed figure here.
+- mxu_arr_4 with the operand registers moved in: the first run stopped in global routing on
+  "no access point" for the i_b pins of the cells in columns 1 and 2, because the grid placed them
+  off the M3 track pitch (the grid now steps by 0.108 um across and 2.16 um up). In the second,
+  global routing had no overflow (M5 31.7%, M6 16.2%, M7 3.0%), and after its repair the unit had
+  +105.1 ps WC setup, +78.2 ps WC hold, +216.8 ps BC setup and +5.8 ps BC hold
+  (syn/pnr/arr_report.tcl on its global route). The B broadcast, which missed by 48.0 ps before,
+  has +644.8 ps (register to g_row[3].g_col[0], 135 um, 294.7 ps of wire), and the part of t+1 in
+  the unit (port to register) +609.7 ps. Its detailed routing grew to 7.8 GB by 20% of the first
+  pass, at about 0.75 GB a minute, and was stopped before it ran the machine out of memory, so it
+  has no routed figure. That is two attempts, and mxu_arr_4 is listed as a miss with the figures
+  above as its best.
+- mxu_res_4 now places its lanes in rows at two edges with a band for the C tiles (242 x 157 um
+  against 245 x 245 um), and its global routing had no overflow. Its
+  detailed routing was run only as a probe to 10% of the first pass (below). Its global route had
+  +403.1 ps WC setup and +1.0 ps WC hold after repair.
+
+Detailed routing memory. The router's memory grows through its first pass in the two units that
+place leaf abstracts, faster than in any other unit, and it was measured on this tree as follows
+(first pass, memory at 10% and 20%):
+
+| unit | die (um) | V1 shapes | 10% | 20% |
+|---|---|---|---|---|
+| mxu_trf_4 (RAM macros) | 105 x 105 | 0.41 M | 1.5 GB | 3.2 GB (4.4 GB at 80%) |
+| mxu_res_4, lanes placed by the macro placer | 245 x 245 | 3.56 M | 4.4 GB | growing 0.8 GB a minute, stopped at 7 GB |
+| mxu_res_4, lanes in edge rows | 242 x 157 | 1.23 M | 3.3 GB | stopped after 10% |
+| mxu_arr_4 | 256 x 264 | 0.96 M | 4.3 GB | 7.8 GB |
+
+The V1 vias of the M1 and M2 supply rails were the first suspect, because the macro placer left
+mxu_res_4 with rows of standard cells mostly empty. The edge-row floorplan cut them by 65% and the
+memory at 10% by only 26%, and mxu_arr_4 grows as fast with a quarter of the vias, so the rails
+are not the cause. The cause was not found. What the two units share is routing into the M3 pins
+of leaf abstracts whose M1 to M4 obstruction covers the whole leaf, and the M4 to M5 supply vias
+of the leaf grid, and neither was tested.
+
+Full-size array. `make arr_full` lays out mxu_arr at 16x16 (256 mxu_pe abstracts at a pitch of
+59.1 x 60.5 um, 965 x 990 um, 248,474 cells after placement) toward global routing, outside
+`make pnr` and CI, and syn/pnr/arr_report.tcl writes its figures. Its runs on this tree:
+
+- Global placement with the flow's routability and timing modes inflated the cells by half and
+  its overflow rose again after iteration 260 (0.57 to 0.80), the pattern of the earlier 4x4
+  divergence, so it was stopped and the full-size array now places by wirelength alone, which
+  converged in 319 iterations.
+- Detailed placement then failed on 143 operand flops that the register hook had put at one
+  point of their channel. The hook now spreads each line's register along its channel, and the
+  placement passed.
+- Clock tree synthesis built a tree with a mean insertion delay of 2,451 ps at the slow corner
+  (1,639 ps at the fast corner). The repair after it started from -2,593 ps on 4,448 endpoints,
+  stood at -897.8 ps after 1,870 passes, and had not ended when this tree was closed, so the run
+  has no global route and no slack after clock tree synthesis.
+- syn/pnr/arr_report.tcl with ARR_REPORT_STAGE=place global-routes the placed design itself with
+  ideal clocks. Its global routing still had overflow after the first pass and was in its third
+  of 50 extra passes at the close, so there is no per-layer congestion figure at full size.
+- With ARR_REPORT_STAGE=placement it times the placed design on placement parasitics with ideal
+  clocks. Those are the full-size figures of this tree, and the Operand path section of the
+  specification builds its budgets on them: A and B into their registers 0.84 and 0.92 ns/mm
+  (444 ps over 529 um and 460 ps over 501 um, +415.9 ps), B and A from their registers to the
+  farthest cell 1.29 and 1.31 ns/mm (657 ps over 507 um and 672 ps over 512 um, +371.7 ps and
+  +497.6 ps), and the drain to the mxu_res port +51.3 ps (the beat select of pair 6). The worst
+  WC setup is -2,517.1 ps, on i_gate_en of mxu_csr into g_row[15].g_col[15]: the repair before
+  clock tree synthesis drove the enable of all 256 cells from one port through a chain of more
+  than 30 buffers (1,735 ps). WC hold is +139.1 ps, BC setup -1,670.6 ps and BC hold +86.5 ps.
+
+The full-size run thus reached placement with figures and clock tree synthesis without an end,
+in three attempts. It is a miss, with the placement figures above as its best.
 
 ## Known issues
 
 The block has these open items. No test in the suite fails, and the known-issues test list is empty.
 
 - `make pnr` does not pass for every unit, so the block is not released and the ID register's
-  release field reads 0x01. mxu_arr_4 misses after two attempts (-48.0 ps WC setup on the B
-  broadcast after global routing, then a global placement that diverged at 50% utilization).
-  The B broadcast needs an RTL change, a register on the broadcast or a shorter path from the PE's
-  i_b to its first flops (1,177 ps of the 2,500 ps cycle in the PE timing model), and neither was
-  made. mxu_res_4 has no figure (see Layout).
+  release field reads 0x01. With the operand registers in mxu_arr, mxu_arr_4 closes timing after
+  global routing (+105.1 ps WC setup, +5.8 ps BC hold), but the detailed routing of mxu_arr_4 and
+  mxu_res_4 grows past the machine's memory in its first pass, for a cause not yet found (see
+  Layout). mxu_trf_4 has no routed figure with the decode-cycle budget, and no complete `make pnr`
+  or `make gl` ran on this tree.
+- The full-size layout of mxu_arr (`make arr_full`) has figures only from placement. Its clock
+  tree repair did not end, and its global route still had overflow when it was stopped, so the
+  specification's t+1 and t+2 budgets use placement parasitics and leave out clock skew.
+- The CFG gating enable goes from one mxu_csr flop to the clock gate of every cell. At full size
+  the repair before clock tree synthesis drives it through a chain of more than 30 buffers, and the
+  path misses by 2,517 ps on placement parasitics. It needs a copy per row like the step controls,
+  or an exception backed by a rule that CFG is written only while the array is idle, and neither
+  is in the RTL or the constraints.
+- .ci/run took 33 min 48 s in its last run, past the half hour, while four layout and synthesis
+  runs shared the machine. The run before, on a quieter machine, took 24 min 26 s.
+- The new reset tests of an MMA cut by reset use two-cycle resets only, and no mutant run shows
+  that their checks catch a fault.
 - The flow times both corners with one set of constraints, so the port clock carries the
   slow-corner mean insertion delay, and the minimum output delay is raised by the gap to the
   fast-corner mean (108 ps in mxu_ldst). Input hold at the fast corner and output hold at the slow
@@ -281,8 +362,6 @@ The block has these open items. No test in the suite fails, and the known-issues
   are estimates. No run checks them, because `make synth` has no wires and the 4x4 layout has one
   pair per half, next to its edge. The far pairs' buses must take M7, because on M5 the path would
   use 490 ps of its 500 ps budget.
-- The clock gate of the drain registers saves power only. A copy loaded in every cycle behaves the
-  same, because beat 1 always follows the drain cycle, so no test or proof can tell them apart.
 - The FP32 overflow flag is never set, because no sum of 64 FP8 products can overflow a finite
   FP32 C (see the Arithmetic section of the interface document).
 - `i_mem_req_ready` drives the request register enable and the context updates directly. It is
@@ -291,12 +370,17 @@ The block has these open items. No test in the suite fails, and the known-issues
 - The lane and placement lemmas under the carry-save proofs are checked by exhaustive simulation
   of the harness rather than by a solver.
 - Every proved property stands as a concurrent assertion in the RTL (in mxu_seq_queue, mxu_pe,
-  mxu_arr and mxu_seq_checker, which is bound into mxu_seq) and so runs in every test, except the 3:2
-  level lemma of the window tree (`f_csa_exact`). Its twin `s_csa_exact` runs only in the
-  Verilator simulation of the array harness, because it states the sum of free rows that the
-  design never feeds on its own.
-- The 2x2 build (one row pair, one empty result half) is linted and elaborated in CI and proved by
-  make formal at the array, but tb_arr and tb_res at 2x2 were run by hand only.
+  mxu_arr and mxu_seq_checker, which is bound into mxu_seq) and so runs in every test, except three.
+  The 3:2 level lemma of the window tree (`f_csa_exact`) states the sum of free rows that the
+  design never feeds on its own. The step controls being low from reset to the first step
+  (`f_controls_reset`) falls in the reset cycles that the RTL assertions leave out. The FP side
+  data holding in an idle cell (part of `f_idle_holds`) has no RTL assertion. Their twins run only
+  in the Verilator simulation of the array harness, and the array unit testbench also checks the
+  controls after reset.
+- No mutant reaches the registers that moved into mxu_arr (the step-control copies, the op
+  register and the operand registers). The fixed operator list has no fault for a plain register
+  assignment or a reset to '0, so the draw found no eligible line there. They are covered by the
+  array unit testbench, the array proofs and the RTL assertions.
 - The synthesis flop mapping overstates sequential area, and the macro pin polarities of the
   fakeregfile wrapper are assumed from the Liberty file, which has no function.
 - The FP vectors and the reference model share no code. The generator decodes FP8 with ml-dtypes,
