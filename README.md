@@ -226,8 +226,9 @@ an unparsed line or any missed criterion. The cell count and area leave out fill
 the port latency is the slow-corner mean insertion delay set after clock tree synthesis (measured)
 or the 100 ps budget (budget), and slacks are in ps.
 
-No complete `make pnr` ran on this tree. The table gives each unit's last passed run. mxu_pe,
-mxu_res_lane and mxu_unpk_4 were laid out on this tree. mxu_ldst_4, mxu_seq_4 and mxu_csr_4 are
+No complete `make pnr` ran on this tree. The table gives each unit's last passed run. mxu_unpk_4
+was laid out with this tree's RTL and constraints, and mxu_pe and mxu_res_lane from a tree whose
+sources and layout scripts for the two leaves are the same as here. mxu_ldst_4, mxu_seq_4 and mxu_csr_4 are
 from the complete `make pnr` of the tree before the operand registers moved, whose RTL and
 constraints for these three units are unchanged. mxu_trf_4, mxu_arr_4 and mxu_res_4 have no
 passed run on this tree.
