@@ -777,6 +777,14 @@ module tb_arr #(
     end
   endtask
 
+  // A cell output against the model result of one cell of an op, with its FP side data.
+  function automatic bit holds_row(arr_check check, pe_out_t value, int row, int col);
+    if (!same_result(check.fmt, win_t'(value.sum + value.carry), check.acc[row][col])) begin
+      return 1'b0;
+    end
+    return !(check.fmt inside {FMT_E4M3, FMT_E5M2}) || value.side === check.side[row][col];
+  endfunction
+
   // With no step the accumulators hold the result of the last op.
   task automatic check_idle(arr_check check);
     /*verilator unroll_disable*/
@@ -784,13 +792,8 @@ module tb_arr #(
       /*verilator unroll_disable*/
       for (int col = 0; col < COLS; col++) begin
         win_t pair;
-        bit   held;
         pair = win_t'(gated_cell[row][col].sum + gated_cell[row][col].carry);
-        held = same_result(check.fmt, pair, check.acc[row][col]);
-        if (check.fmt inside {FMT_E4M3, FMT_E5M2}) begin
-          held = held && gated_cell[row][col].side === check.side[row][col];
-        end
-        if (!held) begin
+        if (!holds_row(check, gated_cell[row][col], row, col)) begin
           fail($sformatf(
                "idle PE(%0d,%0d) moved from op %0d %s, holds %h expected %h",
                row,
@@ -855,12 +858,8 @@ module tb_arr #(
         gated_value = win_t'(gated_odd[pair][col].sum + gated_odd[pair][col].carry);
         free_value = win_t'(free_odd[pair][col].sum + free_odd[pair][col].carry);
         want = check.acc[2*pair+1][col];
-        held = same_result(check.fmt, gated_value, want) &&
-            same_result(check.fmt, free_value, want);
-        if (check.fmt inside {FMT_E4M3, FMT_E5M2}) begin
-          held = held && gated_odd[pair][col].side === check.side[2*pair+1][col] &&
-              free_odd[pair][col].side === check.side[2*pair+1][col];
-        end
+        held = holds_row(check, gated_odd[pair][col], 2 * pair + 1, col) &&
+            holds_row(check, free_odd[pair][col], 2 * pair + 1, col);
         if (!held) begin
           fail($sformatf(
                "drain register (%0d,%0d) holds %h (gated) %h (free), not row %0d of op %0d, %h",
