@@ -4,26 +4,27 @@ source $::env(SCRIPTS_DIR)/load.tcl
 # STAGE
 # By default the report reads the flow's global route, after clock tree synthesis. With
 # ARR_REPORT_STAGE=place it global-routes the placed design itself with ideal clocks, for a
-# run whose clock tree repair does not end in reasonable time.
-set stage [expr { [info exists ::env(ARR_REPORT_STAGE)] ? $::env(ARR_REPORT_STAGE) : "grt" }]
-# ARR_REPORT_STAGE=placement times the placed design on placement parasitics, with no
+# run whose clock tree repair does not end in reasonable time, and with
+# ARR_REPORT_STAGE=placement it times the placed design on placement parasitics, with no
 # congestion figures.
-if { $stage eq "place" } {
-  load_design 3_place.odb 3_place.sdc
-  source $::env(PLATFORM_DIR)/fastroute.tcl
-  global_route -verbose
-  set route_log $::env(LOG_DIR)/$::env(RUN_LOG_NAME_STEM).log
-  estimate_parasitics -global_routing
-} elseif { $stage eq "placement" } {
-  load_design 3_place.odb 3_place.sdc
-  set route_log ""
-  estimate_parasitics -placement
-} else {
+set stage [expr { [info exists ::env(ARR_REPORT_STAGE)] ? $::env(ARR_REPORT_STAGE) : "grt" }]
+if { $stage ni {grt place placement} } {
+  error "arr_report: unknown stage $stage"
+}
+if { $stage eq "grt" } {
   load_design 5_1_grt.odb 5_1_grt.sdc
   set_propagated_clock [all_clocks]
   set route_log $::env(LOG_DIR)/5_1_grt.log
-  estimate_parasitics -global_routing
+} else {
+  load_design 3_place.odb 3_place.sdc
+  set route_log ""
+  if { $stage eq "place" } {
+    source $::env(PLATFORM_DIR)/fastroute.tcl
+    global_route -verbose
+    set route_log $::env(LOG_DIR)/$::env(RUN_LOG_NAME_STEM).log
+  }
 }
+estimate_parasitics [expr { $route_log eq "" ? "-placement" : "-global_routing" }]
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -135,30 +136,18 @@ proc report_group { out paths_file label ends_args } {
     >> $paths_file
 }
 
-proc register_pins { pattern pin } {
-  set found [get_pins -quiet $pattern/$pin]
-  if { [llength $found] == 0 } {
-    error "arr_report: no pin $pattern/$pin"
-  }
-  return $found
-}
-
 set pe_b [get_pins -quiet g_row*u_pe/i_b*]
 set pe_a [get_pins -quiet g_row*u_pe/i_a*]
 # Synthesis names each operand flop after its bit of b_opnd or a_opnd.
 set b_regs [get_cells -quiet b_opnd*]
 set a_regs [get_cells -quiet a_opnd*]
 puts $out "paths (WC, [expr { $stage eq "placement" ? "placement" : "global-route" }] parasitics)"
-if { [llength $b_regs] > 0 } {
-  # Operand registers in the array
-  report_group $out $paths_file "t+1 arr part, B" [list -from [get_ports i_b_opnd*] -to $b_regs]
-  report_group $out $paths_file "t+1 arr part, A" [list -from [get_ports i_a_opnd*] -to $a_regs]
-  report_group $out $paths_file "t+2 broadcast, B" [list -from $b_regs -to $pe_b]
-  report_group $out $paths_file "t+2 broadcast, A" [list -from $a_regs -to $pe_a]
-} else {
-  # Operand registers outside the array, at the port
-  report_group $out $paths_file "broadcast from the port, B" [list -from [get_ports i_b_opnd*] -to $pe_b]
-  report_group $out $paths_file "broadcast from the port, A" [list -from [get_ports i_a_opnd*] -to $pe_a]
+if { [llength $b_regs] == 0 || [llength $a_regs] == 0 } {
+  error "arr_report: no operand register in the array"
 }
+report_group $out $paths_file "t+1 arr part, B" [list -from [get_ports i_b_opnd*] -to $b_regs]
+report_group $out $paths_file "t+1 arr part, A" [list -from [get_ports i_a_opnd*] -to $a_regs]
+report_group $out $paths_file "t+2 broadcast, B" [list -from $b_regs -to $pe_b]
+report_group $out $paths_file "t+2 broadcast, A" [list -from $a_regs -to $pe_a]
 report_group $out $paths_file "drain to the mxu_res port" [list -to [get_ports o_drain_bus*]]
 close $out
