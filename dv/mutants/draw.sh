@@ -6,11 +6,12 @@ operators=dv/mutants/operators.txt
 top_test=${1:-}
 
 # QUOTAS
-# Rows per unit and class. The first draw took 15 control and 15 datapath rows. In trf
-# and res a line counts as control when it names a control signal. A unit with no file
-# list is one file (arr), whose rows come on top of those of the unit that holds it, so
-# its quota only adds rows. A quota drops with each row that leaves the table, so that a
-# later draw does not take the line again (arr control was 2 until m33 failed to build).
+# Rows per unit and class. The first draw took 15 control and 15 datapath rows. In trf,
+# res and arr a line counts as control when it names a control signal. A unit with no
+# file list is one file (arr), whose rows come on top of those of the unit that holds it,
+# so its quota only adds rows. A quota drops with each row that leaves the table, so that
+# a later draw does not take the line again (arr control was 2 until m33 failed to build).
+# The arr quotas then rose by two each for a draw held to the register lines of mxu_arr.
 quotas="seq control 6
 ldst control 5
 csr control 2
@@ -19,9 +20,13 @@ res control 1
 dp datapath 10
 res datapath 4
 trf datapath 1
-arr control 1
-arr datapath 1"
-control_words='valid|ready|busy|state|count|ptr|addr|_en\b|enable|step|drain|zero|sel|tag|start|last|chain|wr_|rd_'
+arr control 3
+arr datapath 3"
+control_words='valid|ready|busy|state|count|ptr|addr|_en\b|enable|step|ctl|drain|zero|sel|tag|start|last|chain|wr_|rd_'
+
+# DRAW_LINES (file:first-last) holds a draw to one line range, for lines that the open
+# draws never reached.
+range=${DRAW_LINES:-}
 
 [[ -f $table ]] || printf 'id\tfile\tline\told\tnew\ttest\n' >"$table"
 mapfile -t op_names < <(cut -f 1 "$operators")
@@ -56,6 +61,17 @@ eligible() {
     text ~ /^[A-Za-z_][A-Za-z0-9_:]*( *\[[^]]*\])* +[A-Za-z_][A-Za-z0-9_]*( *\[[^]]*\])* *[;,]( *\/\/.*)?$/ { next }
     { print file "\t" FNR "\t" text }
   ' "$1"
+}
+
+in_range() {
+  if [[ -z $range ]]; then
+    cat
+    return
+  fi
+  awk -F '\t' -v file="${range%%:*}" -v span="${range#*:}" '
+    BEGIN { split(span, bound, "-") }
+    $1 == file && $2 >= bound[1] + 0 && $2 <= bound[2] + 0
+  '
 }
 
 # Applies one operator to the code part of a line, never to its trailing comment.
@@ -97,11 +113,16 @@ catching_test() {
   echo "$top_test"
 }
 
+# Lines starting with # are notes, not rows.
+rows() {
+  grep -v '^#' "$table" | tail -n +2
+}
+
 drawn() {
   awk -F '\t' -v file="$1" -v text="$2" '$2 == file && $4 == text { found = 1 } END { exit !found }' "$table"
 }
 
-next_id=$(($(tail -n +2 "$table" | cut -f 1 | tr -d m | sort -n | tail -n 1 | sed 's/^0*//') + 1))
+next_id=$(($(rows | cut -f 1 | tr -d m | sort -n | tail -n 1 | sed 's/^0*//') + 1))
 
 while read -r unit class want; do
   files=("rtl/mxu_$unit.sv")
@@ -120,7 +141,7 @@ while read -r unit class want; do
     if grep -qxF "$file" <(printf '%s\n' "${files[@]}") && [[ $(line_class "$unit" "$old") == "$class" ]]; then
       have=$((have + 1))
     fi
-  done < <(tail -n +2 "$table")
+  done < <(rows)
 
   while IFS=$'\t' read -r file line text; do
     ((have < want)) || break
@@ -137,6 +158,6 @@ while read -r unit class want; do
       have=$((have + 1))
       break
     done
-  done < <(for file in "${files[@]}"; do eligible "$file"; done |
+  done < <(for file in "${files[@]}"; do eligible "$file"; done | in_range |
     shuf --random-source=<(random_bytes "$unit-$class"))
 done <<<"$quotas"

@@ -17,7 +17,8 @@ rm -rf "$out"
 mkdir -p "$out"
 
 # ROWS
-tail -n +2 "$table" >"$out/rows.tsv"
+# Lines starting with # are notes.
+grep -v '^#' "$table" | tail -n +2 >"$out/rows.tsv"
 if (($# > 0)); then
   awk -F '\t' 'NR == FNR { want[$1]; next } $1 in want' <(printf '%s\n' "$@") "$out/rows.tsv" >"$out/rows.sel"
   mv "$out/rows.sel" "$out/rows.tsv"
