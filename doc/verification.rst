@@ -1015,11 +1015,13 @@ a reason and an equivalence proof that runs every time.
 
 ``dv/mutants/draw.sh`` draws the rows. For each quota of a unit and a class it shuffles the
 eligible lines of the unit's files with a fixed seed and applies the first operator of
-``dv/mutants/operators.txt`` that changes the line. A row leaves the table only when it does not
-build or its line is gone, and a later draw only adds rows. A quota may also name one file with no
-file list of its own (``arr`` for ``rtl/mxu_arr.sv``), and its rows come on top of those of the
-unit that holds the file. When a row leaves the table, its quota drops by one, so that the line is
-not drawn again.
+``dv/mutants/operators.txt`` that changes the line, starting at the operator whose index is the
+row number modulo the number of operators. A row leaves the table only when it does not build or
+its line is gone, and a later draw only adds rows. A quota may also name one file with no file list
+of its own (``arr`` for ``rtl/mxu_arr.sv``), and its rows come on top of those of the unit that
+holds the file. When a row leaves the table, its quota drops by one, so that the line is not drawn
+again. The first line of the table marks the rows as deliberate test bugs, which are planted only
+in copies of the tree.
 
 When the step controls, the op register and the operand registers moved from ``mxu_unpk`` into
 ``mxu_arr``, the old text of every row was still in the RTL, exactly once, so no row left the
@@ -1046,12 +1048,11 @@ with its old text. We then drew three rows on ``rtl/mxu_arr.sv`` (quotas ``arr c
      - killed in ``tb_arr`` by the assertion ``a_beat1_after_drain``. With assertions off, a
        planted copy fails the check of the even rows
 
-Note that no operator changes a line of the step control copies, the op register or the operand
-registers. Those lines are plain register transfers, reset values of ``'0`` and a multiplexer
-with ``'0`` on one side. The only line within reach is the test enable of the operand clock gates,
-and its text is the same as that of the drain register gate, so the draw took it once, at the
-drain gate. The moved registers are therefore covered by the ``tb_arr`` checks and the assertions
-of ``mxu_arr``, not by a mutant.
+Note that no operator of that draw changed a line of the step control copies, the op register
+or the operand registers. Those lines are plain register transfers, reset values of ``'0`` and a
+multiplexer with ``'0`` on one side. The only line within reach was the test enable of the operand
+clock gates, and its text is the same as that of the drain register gate, so the draw took it
+once, at the drain gate.
 
 After the move we ran the rows of ``tb_arr`` and ``tb_fpal`` and the new rows with
 ``PARALLEL=2 MUTANT_SIZE=4 bash dv/mutants/run.sh build/mut`` and the row names:
@@ -1069,6 +1070,61 @@ After the move we ran the rows of ``tb_arr`` and ``tb_fpal`` and the new rows wi
      - 7 killed
 
 The other rows were not run after the move.
+
+Register draw
+~~~~~~~~~~~~~
+
+To reach those registers we made three changes to the draw and then drew four more rows:
+
+- Two operators were added at the end of the list, ``zero_to_ones`` (a fill or reset value of
+  ``'0`` becomes ``'1``) and ``hold_register`` (a register assignment keeps the register's own
+  value, so it never loads). The older operators keep their indices.
+- ``ctl`` joined the control words, so that the step control copies and the op register count as
+  control. No earlier row of ``trf``, ``res`` or ``arr`` names it, so no earlier class changed.
+- ``DRAW_LINES`` (``file:first-last``) holds a draw to one line range. The ``arr`` quotas rose to
+  ``arr control 3`` and ``arr datapath 3``.
+
+The draw was run as ``DRAW_LINES=rtl/mxu_arr.sv:41-109 bash dv/mutants/draw.sh``, which covers the
+step control block, the operand registers and the op register output. We held it to that range
+because an open draw of ``arr`` would have taken its rows from any line of the file, the drain
+buses included, and the gap to close was the registers. The rows were committed before they ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Class
+     - Fault
+     - Result
+   * - m35
+     - control
+     - the op register for ``mxu_res`` takes all ones, not zero, when no step is valid
+     - killed in ``tb_arr`` by the op register check in the first cycle after reset
+   * - m36
+     - control
+     - the step control copy of every row resets to all ones
+     - killed in ``tb_arr`` by the assertion ``a_row_ctl_decode``
+   * - m37
+     - datapath
+     - the A operand registers never load
+     - killed in ``tb_arr`` by the assertion ``a_a_opnd_step``
+   * - m38
+     - datapath
+     - the B operand registers never load
+     - killed in ``tb_arr`` by the assertion ``a_b_opnd_step``
+
+We ran them with ``PARALLEL=2 MUTANT_SIZE=4 bash dv/mutants/run.sh build/mut m35 m36 m37 m38``.
+The unmutated ``tb_arr`` passed, and all four rows were killed in 216 s. Because m36 to m38 were
+killed by assertions of ``mxu_arr`` itself, we also ran their planted copies with
+``+verilator+noassert``. The ``tb_arr`` checks then fail as well (m36 on the step control check
+after the one-cycle reset of the script, m37 and m38 on the result of the first op), and the
+unmutated bench passes with the same setting. No row survived, so no test was added and no waiver
+was used. No other row was run after the changes to the draw and run scripts.
+
+Some register lines are still not reached. The test enables of the operand clock gates carry the
+text of m32's line, so the draw skips them. The clock enables of those gates and the ``assign``
+lines have no operator. The reset of the op register and the load of the step control copies
+were eligible but not drawn.
 
 Running
 -------

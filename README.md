@@ -64,7 +64,7 @@ run, coverage check, proof task and mutant.
 | make coverage | the runs of make test built with line and user coverage, failing on a failed test, on less than 90% of the lines or branches of rtl/, or on a cover point of the test plan that is neither hit nor waived |
 | make elab | Yosys reads the design at 4x4 and 2x2 and checks for latches, loops, undriven and multiply driven nets |
 | make formal | SymbiYosys proofs at a 2x2 array, and the same properties as concurrent assertions in Verilator |
-| make mutants | the 32 one-line RTL faults of dv/mutants/mutants.tsv against their unit tests, and the proof of the waived row |
+| make mutants | the 36 one-line RTL faults of dv/mutants/mutants.tsv against their unit tests, and the proof of the waived row |
 | make model | the two Murphi models (needs the Debian package rumur), outside CI |
 | make synth | full-size synthesis for ASAP7 and OpenSTA at the slow corner, outside CI |
 | make pnr | routed layout unit by unit at a 4x4 array in the OpenROAD flow for ASAP7, then make gl, outside CI |
@@ -101,7 +101,7 @@ Targets are the specification's. The test figures come from the runs of the last
 | branches of rtl/ | at least 90% | 100.0% (352 of 352) with the two listed exclusions | `make coverage` |
 | cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` |
 | proof tasks and harness simulations | all pass | 26 of 26 (24 tasks, 2 harness simulations) | `make formal` |
-| mutants | every row killed, at most two waived | 31 killed, 1 waived (m28, proved equivalent) | `make mutants` |
+| mutants | every row killed, at most two waived | 31 killed and 1 waived (m28, proved equivalent) of the 32 rows then in the table, and m35 to m38 killed in a run of their own | `make mutants`, and dv/mutants/run.sh for m35 to m38 |
 | .ci/run wall time | about 30 minutes | 33 min 48 s, beside four layout and synthesis runs at lower priority | `.ci/run` |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` |
 | cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops) | `make synth` |
@@ -165,6 +165,17 @@ in control logic and 15 in the datapath by file and keyword. Read line by line, 
 adder), m12 (an ID field shift) and m14 (a rotator mux, which the rule counts as control because the
 word stage contains tag) are datapath, and m20 (a side-register enable) is control, so by that
 reading 13 rows are in control logic and 17 in the datapath.
+
+A later draw was held to the register lines of mxu_arr (`DRAW_LINES=rtl/mxu_arr.sv:41-109`), the
+step-control copies, the op register and the operand registers, because no earlier row reached
+them and an open draw of the file could have taken any of its lines. It needed two new operators
+(a fill of `'0` set to `'1`, and a register that never loads), the word `ctl` among the control
+words, and the arr quotas raised to three control and three datapath rows. It took m35 and m36 on
+control lines (the idle value of the op register and the reset of the step-control copies) and
+m37 and m38 on the A and B operand registers. The rows were committed first and then run alone
+with `PARALLEL=2 MUTANT_SIZE=4 bash dv/mutants/run.sh build/mut m35 m36 m37 m38`. All four were
+killed in tb_arr (216 s), and with the RTL assertions switched off the bench's own checks kill
+m36 to m38 as well. The other rows were not rerun after this change to the scripts.
 
 `make gl` synthesizes the 4x4 top flat for ASAP7 with the RAM wrapper kept as a black box, and runs
 the netlist in Icarus Verilog with the platform's cell models and the behavioural RAM, from unknown
@@ -378,10 +389,10 @@ The block has these open items. No test in the suite fails, and the known-issues
   data holding in an idle cell (part of `f_idle_holds`) has no RTL assertion. Their twins run only
   in the Verilator simulation of the array harness, and the array unit testbench also checks the
   controls after reset.
-- No mutant reaches the registers that moved into mxu_arr (the step-control copies, the op
-  register and the operand registers). The fixed operator list has no fault for a plain register
-  assignment or a reset to '0, so the draw found no eligible line there. They are covered by the
-  array unit testbench, the array proofs and the RTL assertions.
+- Some register lines of mxu_arr are still reached by no mutant. The test enables of the operand
+  clock gates have the text of m32's line, so the draw skips them, and the clock enables and the
+  assign lines take no operator. The reset of the op register and the load of the step-control
+  copies were eligible but not drawn.
 - The synthesis flop mapping overstates sequential area, and the macro pin polarities of the
   fakeregfile wrapper are assumed from the Liberty file, which has no function.
 - The FP vectors and the reference model share no code. The generator decodes FP8 with ml-dtypes,
