@@ -13,6 +13,7 @@ module tb_top;
   import mxu_tb_meet_tests_pkg::*;
   import mxu_tb_corner_tests_pkg::*;
   import mxu_tb_reset_tests_pkg::*;
+  import mxu_tb_num_tests_pkg::*;
 
 
   logic clk = 1'b0;
@@ -177,6 +178,14 @@ module tb_top;
       end
       "reset_mma_t9_e5m2": begin
         reset_mma_test t = new(env, name, 9, FMT_E5M2, FIRST_CSRR);
+        return t;
+      end
+      "num_model": return mxu_tb_maker#(num_model_test)::make(env);
+      "num_vectors": return mxu_tb_maker#(num_vectors_test)::make(env);
+      "num_chain": return mxu_tb_maker#(num_chain_test)::make(env);
+      "num_gating": return mxu_tb_maker#(num_gating_test)::make(env);
+      "num_random": begin
+        num_random_test t = new(env, name, 300);
         return t;
       end
       default: return null;
