@@ -458,6 +458,84 @@ table, and a name that is not in it, or that builds a test of another name, fail
 Every drain test checks its C tiles against the reference model and first requires that the
 model knows every word it compares.
 
+Arithmetic tests
+~~~~~~~~~~~~~~~~
+
+The num tests aim at the corners of the Arithmetic section of the interface specification. The
+expected values of num_model and num_vectors come from ``dv/scripts/gen_num_cases.py``, another
+implementation of that section, written apart from both the reference model and
+``gen_cases.py``. It decodes FP8 and FP32 from their bit fields alone, without ml-dtypes, sums the
+products and C exactly in Python fractions and rounds once to nearest even with its own rounding
+code. The other num tests compare the unit with the model, whose dot products num_model checks
+against the script, and check their key words against closed forms as well. The script writes two
+files into ``dv/tests/cases``:
+
+- ``num_elements.txt``, one output element a line (A row, B row, C word, expected word and
+  flags), 1,992 elements in all formats
+- ``num_mma.txt``, 32 whole-tile cases in the format of the other vector files
+
+The elements cover every mix of NaN input, infinity times zero, infinities of one or both signs
+and NaN times infinity against C of each class, exact zeros from -0 products and from cancelled
+maxima against C of +0 and -0, sums that fall exactly half a unit from an FP32 value and just off
+it, C at a power of two or one unit below it with a sum that crosses the binade edge, a sum of a
+power of two and half a unit with a C wholly below the rounding point, C at the largest finite
+and the smallest normal and subnormal values, random rows, and INT8 and INT4 extremes in every
+signedness against C next to 2^31. ``gen_num_cases.py --check`` recomputes any vector file, and
+it agrees with every case of the four MMA vector files of ``gen_cases.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Covers
+   * - num_model
+     - every line of ``num_elements.txt`` through the model's FP and INT dot products
+     - the reference model against the specification, apart from the unit
+   * - num_vectors
+     - every case of ``num_mma.txt`` through the unit with FFLAGS cleared before it, the stored C
+       and FFLAGS compared with the file: rows of one class each crossed with C by class, ties
+       to even across a tile, binade edges, sticky C, sparse and dense random tiles, tiles of
+       drawn element cases, and INT extremes in all four signedness modes
+     - the unit against the independent file, and against the model through the scoreboard
+   * - num_chain
+     - 16 back-to-back E4M3 and E5M2 ops on one C, each adding exactly 1 to C of 2^24 plus an
+       even offset, an INT result read as FP32 by an FP op (sums that land on +inf, -inf, a
+       signalling and a quiet NaN, -0 and the smallest normal), FP results read by INT ops in
+       a chain, zero signs across ops, and 1,040 chained unsigned 255 x 255 INT8 ops
+     - one rounding per FP op (closed form 2^24 rounded to even, not 2^24 + 16), C handed
+       between formats, NaN in C, exact zero signs, an INT chain that wraps 2^32 inside the
+       accumulator (closed form)
+   * - num_gating
+     - per FP format, one op run with gating off and on, where B row c is zero outside K-slice
+       c and A row r holds infinity, NaN, +0 among -0, or its largest value in K-slice r
+     - special values, the sign of zero and the exponent maximum from products in gated steps,
+       results equal with gating on and off
+   * - num_random
+     - 300 ops, 60% MMAs (80% FP8) that stay on the C of the previous MMA 65% of the time,
+       sparse and dense corner rows, C words by class with many at 2^24 times a power of two,
+       READC, FFLAGS reads and clears, and CFG gating toggled, two seeds
+     - format switches and FP chains on one C with corner operands, against the model
+
+We ran the six num runs of the test list at their listed seeds, each passing, and besides them:
+
+- the model's dot products against 55,176 elements of seeds 11 to 13 and 15,784 further
+  elements of the binade and sticky kinds, through a standalone build of the model package with
+  the same reader as num_model, with no difference
+- ``gen_cases.py``'s element function against the committed elements and the 15,784 further ones,
+  with no difference
+- num_vectors on two files of 144 tile cases each (seeds 21 and 22, ``--tiles 120``), given by
+  ``+cases=``, num_random at seeds 200 to 211 and 300 to 309, and num_gating at seeds 401 to 403,
+  all passing
+- num_model and num_vectors on copies of the files with one expected word changed, which failed
+  on that word, so both checks can fail
+
+No run found a difference between the model and the specification, or between the unit and
+either. The known-issues list therefore gains no entry. We did not run the rest of the test
+list, ``make test``, ``make coverage`` or ``make ci``, apart from smoke_int8, fp_vectors and
+fp_random on the build with the num tests, which passed. The cover points and the line figures
+of the Results section do not include the num runs.
+
 Unit testbenches
 ~~~~~~~~~~~~~~~~
 
