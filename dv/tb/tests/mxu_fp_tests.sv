@@ -9,6 +9,7 @@ package mxu_tb_fp_tests_pkg;
   localparam addr_t FP_TILE_AREA = 64'h6000_0000;  // FP tile images, 4 KiB apart
   localparam addr_t FP_RESULT_AREA = 64'h6100_0000;
   localparam addr_t CASE_AREA = 64'h6800_0000;  // one 16 KiB block per vector case
+  localparam addr_t FP_IMAGE_AREA = 64'h6010_0000;  // one image per random load, 4 KiB apart
   localparam fmt_e FP_FMTS[2] = '{FMT_E4M3, FMT_E5M2};
   // FP8 bytes that are rarely NaN or infinity in either format
   function automatic logic [7:0] fp_byte(int special_per_mille);
@@ -43,6 +44,7 @@ package mxu_tb_fp_tests_pkg;
     result_t results_at[int];  // result port by cycle
     id_t first_ids[int];  // id of the first issue by program number
     int dones_at[id_t];  // last memory-done cycle by id
+    int images;  // random tile images written so far
 
     function new(mxu_tb_env env, string name);
       super.new(env, name);
@@ -84,10 +86,14 @@ package mxu_tb_fp_tests_pkg;
       env.load_tile(tile, base, rows);
     endfunction
 
+    // Every image gets its own address. The LOADs are queued before any of them issues, so a
+    // reload of a tile from its first address would bring the last image written there.
     function void load_fp_tile(int tile, int special_per_mille);
       row_data_t rows[ROWS];
       foreach (rows[r]) rows[r] = (tile >= N_IN_TILES) ? fp32_row() : fp_row(special_per_mille);
-      load_rows(tile, FP_TILE_AREA + addr_t'(tile) * 64'h1000, rows);
+      load_rows(tile, FP_IMAGE_AREA + addr_t'(images) * 64'h1000, rows);
+      images++;
+      if (FP_IMAGE_AREA + addr_t'(images) * 64'h1000 > FP_RESULT_AREA) fail("FP image area is full");
     endfunction
 
     function void read_all(int c, ref int numbers[$]);
