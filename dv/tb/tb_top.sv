@@ -13,6 +13,7 @@ module tb_top;
   import mxu_tb_meet_tests_pkg::*;
   import mxu_tb_corner_tests_pkg::*;
   import mxu_tb_reset_tests_pkg::*;
+  import mxu_tb_review_tests_pkg::*;
 
 
   logic clk = 1'b0;
@@ -179,6 +180,9 @@ module tb_top;
         reset_mma_test t = new(env, name, 9, FMT_E5M2, FIRST_CSRR);
         return t;
       end
+      "review_gating": return mxu_tb_maker#(review_gating_test)::make(env);
+      "review_c_port": return mxu_tb_maker#(review_c_port_test)::make(env);
+      "review_mem_pass": return mxu_tb_maker#(review_mem_pass_test)::make(env);
       default: return null;
     endcase
   endfunction

@@ -198,6 +198,7 @@ module tb_arr #(
     int chained_ops;
     int store_slots;
     int zero_first_ops;
+    int zero_b_ops;  // zero first K-slice or all zero on the B side
     int zero_step_ops;
     int reset_cycles;
     int start_cycle;
@@ -411,6 +412,7 @@ module tb_arr #(
 
       if (!chain_start) chained_ops++;
       if (a_mode == DATA_ZERO_FIRST) zero_first_ops++;
+      if (b_mode inside {DATA_ZERO_FIRST, DATA_ZERO}) zero_b_ops++;
       if (a_mode inside {DATA_ZERO_STEP, DATA_NEG_ZERO}) zero_step_ops++;
       prev_int = fmt inside {FMT_INT8, FMT_INT4};
       prev_fmt = fmt;
@@ -584,6 +586,18 @@ module tb_arr #(
           b_mode = ($urandom_range(0, 3) == 0) ? DATA_SPARSE : data_e'($urandom_range(0, 3));
         end
         add_op(fmt, 1'($urandom), 1'($urandom), chain_start, a_mode, b_mode);
+      end
+
+      // directed: a zero first K-slice of B, so step 0 has only zero Booth digits, and an
+      // all-zero B, each straight after a nonzero op. They follow the random mix, which
+      // keeps its draws.
+      for (int f = 0; f < FORMATS; f++) begin
+        fmt_e fmt;
+        fmt = fmt_e'(f);
+        add_op(fmt, 1'b1, 1'b0, 1'b1, DATA_RANDOM, DATA_RANDOM);
+        add_op(fmt, 1'b0, 1'b1, 1'b1, DATA_RANDOM, DATA_ZERO_FIRST);
+        add_op(fmt, 1'b1, 1'b1, 1'b1, DATA_EXTREME, DATA_RANDOM);
+        add_op(fmt, 1'b1, 1'b0, 1'b1, DATA_RANDOM, DATA_ZERO);
       end
       add_idle(DRAIN_CYCLES);
     endtask
@@ -968,14 +982,16 @@ module tb_arr #(
 
     if (checks.size() != 0) fail($sformatf("%0d checks never ran", checks.size()));
     if (checks_done != stim.op_count || stim.chained_ops == 0 || stim.store_slots == 0 ||
-        stim.zero_first_ops < 4 || stim.zero_step_ops != 4) begin
+        stim.zero_first_ops < 4 || stim.zero_step_ops != 4 ||
+        stim.zero_b_ops != 2 * FORMATS) begin
       fail($sformatf(
-           "coverage: %0d checks, %0d chained, %0d stores, %0d zero first, %0d zero step",
+           "coverage: %0d checks, %0d chained, %0d stores, %0d zero first, %0d zero step, %0d zero B",
            checks_done,
            stim.chained_ops,
            stim.store_slots,
            stim.zero_first_ops,
-           stim.zero_step_ops
+           stim.zero_step_ops,
+           stim.zero_b_ops
            ));
     end
     if (reset_checks != stim.reset_cycles || reset_checks == 0 || idle_after_op == 0 ||
@@ -1004,8 +1020,9 @@ module tb_arr #(
            ));
     end
     $display(
-        "%0d ops checked, %0d chained, %0d store slots, %0d zero first K-slices, %0d zero steps",
-        checks_done, stim.chained_ops, stim.store_slots, stim.zero_first_ops, stim.zero_step_ops);
+        "%0d ops checked, %0d chained, %0d store slots, %0d zero first K-slices, %0d zero steps, %0d zero B",
+        checks_done, stim.chained_ops, stim.store_slots, stim.zero_first_ops, stim.zero_step_ops,
+        stim.zero_b_ops);
     $display("%0d drains, %0d held copies, reloads INT8 %0d INT4 %0d E4M3 %0d E5M2 %0d", drains,
              held_copies, reloads[FMT_INT8], reloads[FMT_INT4], reloads[FMT_E4M3],
              reloads[FMT_E5M2]);
