@@ -36,8 +36,10 @@ First review
      - high
      - The accumulator clock is forced on in step 0 of every chain, and the fpal side registers are
        clocked in every FP step.
-     - ``int_corners`` and ``fp_gating`` (zero first slice, gating on and off), ``tb_arr`` (gated and
-       ungated arrays compared every cycle)
+     - ``int_corners`` and ``fp_gating`` (zero first slice of A, gating on and off),
+       ``review_gating`` (zero first slice of B, of both and an all-zero A or B, every format,
+       gating on and off), ``tb_arr`` (gated and ungated arrays compared every cycle, with the
+       same cases on the B side)
    * - DR-02
      - Two MMAs on one C. A rule that waits for the older write to finish holds the second until
        t+22, six idle cycles each time, and a random mix falls below 97% busy.
@@ -50,7 +52,8 @@ First review
        ready, so the row or the read is lost.
      - high
      - The C tiles have a separate row write port for load data, independent per tile.
-     - ``int_corners`` (LOAD into C under READC and STORE of other C tiles), ``tb_res``
+     - ``review_c_port`` (a READC of another C tile in every cycle around the load rows of
+       each C tile), ``tb_res`` (a row read and a load row write to another tile in one cycle)
    * - DR-04
      - E4M3 with one product at the window LSB and C = 2^-19 or 2^-30. Turning every C bit below
        the window into sticky gives the wrong result where the exact sum is representable.
@@ -63,7 +66,9 @@ First review
      - medium
      - MMA, READC and ZERO may pass incomplete memory ops. Faulted memory ops are re-sent with a
        start row, and issued ops never are.
-     - ``dbuf_stream`` (figure in the README)
+     - ``review_mem_pass`` (MMA, READC and ZERO behind slow LOADs and STOREs, and a
+       double-buffered loop in which each MMA issues before the LOAD just ahead of it is done),
+       ``dbuf_stream`` (figure in the README)
    * - DR-06
      - Two loads in flight both fault. The older is trapped and flushed, then the younger fault
        arrives during the replay and the unit hangs or reports out of order.
@@ -220,8 +225,8 @@ Drain and port-timing review
        at opposite edges, on one shared bus.
      - low
      - The halves are split over row pairs, and with one pair one half is empty.
-     - ``make formal`` (``mxu_arr`` at 2x2), ``tb_arr`` and ``tb_res`` built at 2x2 with
-       ``UNIT_SIZE=2`` (run by hand, not in CI), and the 2x2 builds of ``make lint`` and
+     - ``make formal`` (``mxu_arr`` at 2x2), ``tb_arr_2`` and ``tb_res_2`` (``tb_arr`` and
+       ``tb_res`` at 2x2, in every ``make test``), and the 2x2 builds of ``make lint`` and
        ``make elab``
    * - DR-17
      - A flush in t+15, the cycle that selects a chained MMA into the same C. If the selection

@@ -254,9 +254,10 @@ table, and a name that is not in it, or that builds a test of another name, fail
    * - int_corners
      - -128 x -128 across all K in INT8 with every signedness and -8 x -8 in INT4 signed and
        mixed, mixed-sign INT4, a format switch INT8 to INT4 to INT8 in a chain, a zero first
-       K-slice after a non-zero op in every format with gating off and on, LOADs into a C tile
-       under READC and STORE of the others
-     - Booth's most negative digit, chain format switch, DR-01, DR-03
+       K-slice of A after a non-zero op in every format with gating off and on, LOADs into a C
+       tile followed by READCs and a STORE of the others. The STORE waits for the LOAD by the
+       memory order, and the READCs meet its rows only by chance
+     - Booth's most negative digit, chain format switch, DR-01
    * - fault_row15, fault_row0
      - a LOAD faulting on row 15 or row 0 with a dependent MMA, a STORE and an unrelated LOAD
        queued behind it, then RESTART, FAULT_INFO and STATUS read
@@ -454,6 +455,22 @@ table, and a name that is not in it, or that builds a test of another name, fail
      - per format, a READC of row 15 and a STORE of C pushed right behind an MMA whose finite
        operands change at least 12 words of row 15
      - the 22-cycle latency with data that would show a row read before its write-back
+   * - review_gating
+     - gating off and then on, in every format, an MMA on C1 right behind a nonzero MMA on C0,
+       where C1's op has a zero first K-slice in A, in B or in both, or an all-zero A or B, and
+       in INT a chained op behind it. Every row of C1 is read after each case
+     - step 0 loads zero whatever its digits (DR-01), results and cycles equal with gating on
+   * - review_c_port
+     - a LOAD into each C tile, and one from row 8, with 48 READCs of the other C tiles behind
+       it. The test fails unless a READC issued in every cycle from the first load response to
+       three cycles past the last
+     - load row writes and C row reads of other tiles in the same cycles (DR-03)
+   * - review_mem_pass
+     - MMAs, READCs and ZEROs behind a LOAD of an input tile and behind STOREs of an input and
+       a C tile whose rows take 60 cycles, then a double-buffered loop of 16 MMAs at a fixed
+       LSU latency of 20 cycles
+     - each of those ops, and each MMA of the loop, issues before the older memory op just
+       ahead of it reports done (DR-05)
 
 Every drain test checks its C tiles against the reference model and first requires that the
 model knows every word it compares.
@@ -522,6 +539,8 @@ The unit testbenches carry directed drain cases:
   every format with operands whose even and odd rows differ, so a beat that carried the wrong row
   would be seen, and drains followed at once by step 0 of a chained or a new op. It also runs a
   gated and a free-running array side by side and compares their cells and buses every cycle.
+  After the random mix, each format has an op with a zero first K-slice of B (only zero Booth
+  digits in step 0) and one with an all-zero B, each straight after a nonzero op.
 - In every cycle ``tb_arr`` also checks the step controls at the ports of every cell and the op
   at ``o_arr_ctl`` against the tile file beat of the cycle before. In a cycle with no step, every
   accumulator must still hold the model result of the last op. Twice the array is reset while
@@ -670,6 +689,14 @@ registers moved into ``mxu_arr``, in which all 85 runs passed, the four reset_mm
 cycle comparison of fp_gating among them. At their listed seeds, crand_fault_flush,
 crand_reset and crand_status draw the same configurations and ops as before their fault and
 flush bounds moved into ``crand_test``.
+
+review_gating, review_c_port and review_mem_pass, and the B-side cases of ``tb_arr``, were added
+after that run to cover DR-01, DR-03 and DR-05 of the design review, whose earlier tests reached
+the failing case only by chance or checked no outcome. We ran them with the test script at their
+listed seeds, and all passed, as did ``tb_arr_2`` and the tests that the review table names for
+the rows that they share. review_mem_pass gives a streamed array busy of 56.1% at its fixed LSU
+latency. They have not run in ``make coverage`` or ``.ci/run``, so the figures above do not
+include them.
 
 The power-on cycle is exempt from the check that report outputs are low in reset, because no
 state exists before the first reset. Every later reset is checked from its first cycle.
