@@ -28,6 +28,17 @@ package mxu_tb_fp_tests_pkg;
     return d;
   endfunction
 
+  // Finite and nonzero in both FP8 formats
+  function automatic row_data_t nonzero_fp_row();
+    row_data_t d;
+    for (int n = 0; n < ROW_BYTES; n++) begin
+      logic [7:0] value = fp_byte(0);
+      while ((value & 8'h7F) == 8'h00) value = fp_byte(0);
+      d[8*n+:8] = value;
+    end
+    return d;
+  endfunction
+
   // Finite FP32 words of moderate size
   function automatic row_data_t fp32_row();
     row_data_t d;
@@ -331,9 +342,9 @@ package mxu_tb_fp_tests_pkg;
         rows[r][SLICE_W-1:0] = '0;
       end
       load_rows(4, FP_TILE_AREA + 64'h4000, rows);
-      foreach (rows[r]) rows[r] = fp_row(0) | {ROW_BYTES{8'h08}};
+      foreach (rows[r]) rows[r] = nonzero_fp_row();
       load_rows(6, FP_TILE_AREA + 64'h6000, rows);
-      foreach (rows[r]) rows[r] = fp_row(0) | {ROW_BYTES{8'h08}};
+      foreach (rows[r]) rows[r] = nonzero_fp_row();
       load_rows(7, FP_TILE_AREA + 64'h7000, rows);
       settle();
 
