@@ -18,4 +18,5 @@ dv/tb/tests/mxu_drain_tests.sv
 dv/tb/tests/mxu_meet_tests.sv
 dv/tb/tests/mxu_corner_tests.sv
 dv/tb/tests/mxu_reset_tests.sv
+dv/tb/tests/mxu_hazard_tests.sv
 dv/tb/tb_top.sv

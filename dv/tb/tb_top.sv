@@ -13,6 +13,7 @@ module tb_top;
   import mxu_tb_meet_tests_pkg::*;
   import mxu_tb_corner_tests_pkg::*;
   import mxu_tb_reset_tests_pkg::*;
+  import mxu_tb_hazard_tests_pkg::*;
 
 
   logic clk = 1'b0;
@@ -179,6 +180,15 @@ module tb_top;
         reset_mma_test t = new(env, name, 9, FMT_E5M2, FIRST_CSRR);
         return t;
       end
+      "hazard_queue_edge": return mxu_tb_maker#(hazard_queue_edge_test)::make(env);
+      "hazard_drain_edge": return mxu_tb_maker#(hazard_drain_edge_test)::make(env);
+      "hazard_store_war": return mxu_tb_maker#(hazard_store_war_test)::make(env);
+      "hazard_fault_edge": return mxu_tb_maker#(hazard_fault_edge_test)::make(env);
+      "hazard_after_flush": return mxu_tb_maker#(hazard_after_flush_test)::make(env);
+      "hazard_mem_stall": return mxu_tb_maker#(hazard_mem_stall_test)::make(env);
+      "hazard_csr_flight": return mxu_tb_maker#(hazard_csr_flight_test)::make(env);
+      "hazard_rand": return mxu_tb_named_maker#(hazard_rand_test)::make(env, name);
+      "hazard_rand_fault": return mxu_tb_named_maker#(hazard_rand_fault_test)::make(env, name);
       default: return null;
     endcase
   endfunction
