@@ -185,6 +185,7 @@ module tb_top;
       "hazard_store_war": return mxu_tb_maker#(hazard_store_war_test)::make(env);
       "hazard_fault_edge": return mxu_tb_maker#(hazard_fault_edge_test)::make(env);
       "hazard_after_flush": return mxu_tb_maker#(hazard_after_flush_test)::make(env);
+      "hazard_chain_edge": return mxu_tb_maker#(hazard_chain_edge_test)::make(env);
       "hazard_mem_stall": return mxu_tb_maker#(hazard_mem_stall_test)::make(env);
       "hazard_csr_flight": return mxu_tb_maker#(hazard_csr_flight_test)::make(env);
       "hazard_rand": return mxu_tb_named_maker#(hazard_rand_test)::make(env, name);

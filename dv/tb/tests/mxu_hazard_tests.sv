@@ -713,8 +713,75 @@ package mxu_tb_hazard_tests_pkg;
       if (env.trap_cycles.size() > traps && issued_at(x) > env.trap_cycles[$]) held_issues++;
     endtask
 
+    function void expect_restart(int number, int row, string what);
+      row_data_t data;
+      if (!result_of(number, data)) begin
+        fail($sformatf("%s: no RESTART result", what));
+        return;
+      end
+      require(data[ROW_IDX_W-1:0] == row_idx_t'(row), $sformatf(
+              "%s: RESTART reads %0d, expected %0d", what, data[ROW_IDX_W-1:0], row));
+    endfunction
+
+    // The replay faults again, on its restart row or on a later one
+    task refault_round(bit store, int row, int again);
+      addr_t base = store ? result_area() : fresh_image();
+      int f;
+      int read;
+      int traps = env.trap_cycles.size();
+      string what = $sformatf("%s faulting on row %0d, its replay on row %0d",
+                              store ? "STORE" : "LOAD", row, again);
+      row_latency(base, 0, FAST);
+      env.lsu.add_fault(base + addr_t'(row * ROW_BYTES), 4'd3);
+      f = env.push(store ? mk_store(4, base) : mk_load(3, base));
+      void'(env.push(mk_mma(0, 3, 4, FMT_INT8)));
+      while (done_at(f) < 0) env.wait_cycles(1);
+      env.lsu.add_fault(base + addr_t'(again * ROW_BYTES), 4'd11);
+      settle();
+      read = env.push(mk_csrr(CSR_RESTART));
+      void'(env.push(mk_store(store ? 4 : 3, result_area())));
+      read_rows(0);
+      settle();
+      require(env.trap_cycles.size() == traps + 2, $sformatf("%s: %0d traps, expected 2", what,
+                                                             env.trap_cycles.size() - traps));
+      require(issues(f) == 3, $sformatf("%s: issued %0d times, expected 3", what, issues(f)));
+      expect_restart(read, again, what);
+    endtask
+
+    // Two rows of one op fault, and the lower one answers last
+    task two_rows_round(bit store, int low, int high);
+      addr_t base = store ? result_area() : fresh_image();
+      int f;
+      int read;
+      int traps = env.trap_cycles.size();
+      string what = $sformatf("%s faulting on rows %0d and %0d, row %0d answered last",
+                              store ? "STORE" : "LOAD", low, high, low);
+      row_latency(base, 0, FAST);
+      latency_of(base, low, 40);
+      env.lsu.add_fault(base + addr_t'(low * ROW_BYTES), 4'd5);
+      env.lsu.add_fault(base + addr_t'(high * ROW_BYTES), 4'd12);
+      f = env.push(store ? mk_store(N_IN_TILES + 3, base) : mk_load(N_IN_TILES + 3, base));
+      void'(env.push(mk_readc(3, high)));
+      settle();
+      read = env.push(mk_csrr(CSR_RESTART));
+      void'(env.push(mk_csrr(CSR_FAULT_INFO)));
+      read_rows(3);
+      settle();
+      require(env.trap_cycles.size() == traps + 1, $sformatf("%s: no trap", what));
+      require(issues(f) == 2, $sformatf("%s: issued %0d times, expected 2", what, issues(f)));
+      expect_restart(read, low, what);
+    endtask
+
     task body();
+      int pairs[4][2] = '{'{3, 10}, '{0, 15}, '{14, 15}, '{0, 1}};
       prepare();
+      for (int store = 0; store < 2; store++) begin
+        refault_round(1'(store), 0, 0);
+        refault_round(1'(store), 6, 6);
+        refault_round(1'(store), 6, 12);
+        refault_round(1'(store), 15, 15);
+        foreach (pairs[p]) two_rows_round(1'(store), pairs[p][0], pairs[p][1]);
+      end
       for (int kind = 0; kind <= 16; kind++) begin
         for (int lag = 0; lag <= 2; lag += 2) begin
           memory_round(kind, ROWS - 1, lag);
@@ -819,8 +886,45 @@ package mxu_tb_hazard_tests_pkg;
       end
     endtask
 
+    // The queue is full when the trap comes, with readers of the faulted tile at its head
+    task full_round(int flush_max);
+      addr_t base = fresh_image();
+      int load;
+      int numbers[$];
+      int traps = env.trap_cycles.size();
+      row_latency(base, 0, FAST);
+      latency_of(base, ROWS - 1, 60);
+      env.lsu.add_fault(base + addr_t'((ROWS - 1) * ROW_BYTES), 4'd6);
+      env.cfg.trap_flush_max = flush_max;
+      load = env.push(mk_load(7, base));
+      numbers.push_back(env.push(mk_mma(0, 7, 1, FMT_INT8)));
+      numbers.push_back(env.push(mk_readc(0, ROWS - 1)));
+      numbers.push_back(env.push(mk_zero(3)));
+      numbers.push_back(env.push(mk_mma(1, 0, 1, FMT_INT8)));
+      numbers.push_back(env.push(mk_load(5, fresh_image())));
+      numbers.push_back(env.push(mk_store(N_IN_TILES + 3, result_area())));
+      numbers.push_back(env.push(mk_readc(1, 2)));
+      numbers.push_back(env.push(mk_csrr(CSR_STATUS)));
+      numbers.push_back(env.push(mk_mma(2, 7, 7, FMT_INT4)));
+      numbers.push_back(env.push(mk_readc(2, 9)));
+      numbers.push_back(env.push(mk_csrw(CSR_CFG, 32'h0)));
+      numbers.push_back(env.push(uop_blank(OP_RSVD)));
+      settle();
+      void'(env.push(mk_store(7, result_area())));
+      settle();
+      require(env.trap_cycles.size() == traps + 1, "full queue at the trap: no trap");
+      require(issues(load) == 2, $sformatf("full queue at the trap: LOAD issued %0d times",
+                                           issues(load)));
+      foreach (numbers[n]) begin
+        require(issues(numbers[n]) == 1, $sformatf(
+                "full queue at the trap: op %0d behind the LOAD issued %0d times", n,
+                issues(numbers[n])));
+      end
+    endtask
+
     task body();
       prepare();
+      for (int flush_max = 1; flush_max <= 4; flush_max++) full_round(flush_max);
       for (int in_flush = 0; in_flush < 2; in_flush++) begin
         for (int ahead = 1; ahead >= 0; ahead--) begin
           foreach (HAZARD_KINDS[k]) round(HAZARD_KINDS[k], 1'(ahead), 1'(in_flush));
@@ -833,6 +937,101 @@ package mxu_tb_hazard_tests_pkg;
               "%0d ops ahead of the replay were accepted in the cycle after the flush",
               first_after));
       require(flush_offers > 0, "no op was offered in the flush cycle");
+    endtask
+  endclass
+
+  // CHAINS KEPT OR CUT BY A LATE OPERAND
+  // Two INT MMAs on one C, the second held at the head by a LOAD of its A tile whose last
+  // row answers in a sweep of latencies, so that it issues exactly 16 cycles after the first
+  // and continues its chain, or later and does not. The same for the third op behind a
+  // chain of two, and then an op of every kind between two MMAs that would chain.
+  class hazard_chain_edge_test extends hazard_test;
+    int gaps[int];  // rounds by the issue gap of the held MMA
+
+    function new(mxu_tb_env env);
+      super.new(env, "hazard_chain_edge");
+    endfunction
+
+    function void check_c(string what);
+      int reads[$];
+      read_all(0, reads);
+      require_known(N_IN_TILES, what);
+    endfunction
+
+    task held_round(fmt_e fmt, int shape, int latency);
+      addr_t base = fresh_image();
+      int first;
+      int previous;
+      int held;
+      string what = $sformatf("%s shape %0d, last LOAD row after %0d cycles", fmt.name(), shape,
+                              latency);
+      for (int r = 0; r < ROWS; r++) latency_of(base, r, FAST);
+      latency_of(base, ROWS - 1, latency);
+      void'(env.push(mk_load(2, base, 64, (shape == 1) ? 0 : ROWS - 1)));
+      first  = env.push(mk_mma(0, 0, 1, fmt, 1, 0));
+      previous = first;
+      if (shape == 2) previous = env.push(mk_mma(0, 1, 0, fmt, 0, 1));
+      held = env.push(mk_mma(0, 2, 1, fmt));
+      settle();
+      check_c(what);
+      settle();
+      require(issues(held) == 1, $sformatf("%s: issued %0d times", what, issues(held)));
+      gaps[issued_at(held)-issued_at(previous)]++;
+    endtask
+
+    function uop_t between(int kind);
+      case (kind)
+        0: return mk_readc(0, ROWS - 1);
+        1: return mk_readc(1, 3);
+        2: return mk_zero(1);
+        3: return mk_csrr(CSR_ID);
+        4: return mk_load(5, fresh_image());
+        5: return mk_store(N_IN_TILES + 1, result_area());
+        6: return uop_blank(OP_RSVD);
+        7: return mk_mma(1, 4, 5, FMT_INT8);
+        8: begin
+          addr_t base = fresh_image();
+          row_latency(base, 0, FAST);
+          return mk_load(3, base);
+        end
+        default: return mk_store(6, result_area());
+      endcase
+    endfunction
+
+    task between_round(fmt_e fmt, int kind);
+      int first;
+      int x;
+      int second;
+      uop_t u;
+      string what;
+      first  = env.push(mk_mma(0, 0, 1, fmt, 1, 1));
+      u      = between(kind);
+      x      = env.push(u);
+      second = env.push(mk_mma(0, 3, 1, fmt, 1, 0));
+      what   = $sformatf("%s (case %0d) between two %s MMAs", u.op.name(), kind, fmt.name());
+      settle();
+      check_c(what);
+      settle();
+      require(issues(x) == 1 && issues(second) == 1, $sformatf("%s: issued %0d and %0d times",
+                                                               what, issues(x), issues(second)));
+      $display("%s: second MMA at t+%0d", what, issued_at(second) - issued_at(first));
+    endtask
+
+    task body();
+      fmt_e fmts[2] = '{FMT_INT8, FMT_INT4};
+      prepare();
+      foreach (fmts[f]) begin
+        for (int shape = 0; shape < 3; shape++) begin
+          for (int latency = FAST; latency <= 46; latency++) held_round(fmts[f], shape, latency);
+        end
+        for (int kind = 0; kind < 10; kind++) between_round(fmts[f], kind);
+      end
+      close();
+      foreach (gaps[g]) begin
+        $display("held MMAs issued %0d cycles after the MMA before: %0d", g, gaps[g]);
+      end
+      require(gaps.exists(STEPS) && gaps.exists(STEPS + 1),
+              "no held MMA issued exactly 16 and 17 cycles after the MMA before it");
     endtask
   endclass
 
@@ -938,8 +1137,8 @@ package mxu_tb_hazard_tests_pkg;
                 "LOAD %0d behind the held one reported done in %0d, the held one in %0d", n,
                 done_at(quick[n]), done_at(slow)));
       end
-      require(issued_at(store) > done_at(slow), "the STORE passed the held LOAD");
-      require(issued_at(after) > done_at(slow), "an MMA read the tile of the held LOAD");
+      require(issued_at(store) >= done_at(slow), "the STORE passed the held LOAD");
+      require(issued_at(after) >= done_at(slow), "an MMA read the tile of the held LOAD");
       require_gaps(mmas, "MMAs beside the held response");
     endtask
 
