@@ -458,6 +458,102 @@ table, and a name that is not in it, or that builds a test of another name, fail
 Every drain test checks its C tiles against the reference model and first requires that the
 model knows every word it compares.
 
+Hazard tests
+~~~~~~~~~~~~
+
+The hazard tests place ops in the cycles where the issue rules meet: the cycle in which the queue
+fills or empties, the end of a drain, the cycle of a fault response, the cycle after the flush that
+ends a freeze, and long stalls of the LSU port. They use the core and LSU models, the scoreboard and
+the reference model as they stand. Besides them, each test runs a rule monitor
+(``hazard_rules``) that applies these rules of the interface specification in every cycle:
+
+- ``o_uop_ready`` is low only when 8 ops were queued at the start of the cycle.
+- At most four LOADs and STOREs are issued and not reported done, one for each context.
+- A CSRR or CSRW issues no earlier than t+22 of the MMA before it. The scoreboard itself allows
+  t+21.
+- A LOAD into an input tile issues no earlier than t+15 of the last MMA that reads the tile.
+- A writer of the source of a STORE (a LOAD into the tile, an MMA or ZERO of the C) issues after
+  the last response of the STORE.
+- Between the done report of a faulted op and the flush that follows the trap, no op issues that
+  its replay would change: a reader or writer of the tile of a faulted LOAD, a STORE behind a
+  faulted LOAD, a LOAD or STORE behind a faulted STORE, or a writer of the source of a faulted
+  STORE. The reference model applies ops in issue order, so it agrees with the unit whichever of
+  these orders the unit chose, and only this rule sees the order.
+
+Each rule counts the cases that it met, and a test fails when the cases that it aims at were not
+met.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Covers
+   * - hazard_queue_edge
+     - every ordered pair of op kinds on C0 and tiles 0 and 1, the second accepted from one cycle
+       before to two cycles after the first issues from an idle unit (512 pairs), then a head MMA
+       held by the last row of a LOAD with 12 ops behind it, the row released 2 to 9 cycles after
+       the queue holds 7 ops
+     - an op accepted in the cycle the queue empties or fills, the head leaving a full queue
+   * - hazard_drain_edge
+     - after an INT8 MMA, an E4M3 MMA and an INT4 chain, a READC of row 15 or 0, STORE, ZERO,
+       LOAD from row 0 or 15 at the shortest latency, MMA, CSRR or CSRW of FFLAGS on the drained
+       C, or a READC of another C, accepted at t+14 to t+23, and rows 0, 1, 14 and 15 read back
+     - a READC or STORE held by the C hazard issues at t+22 exactly, ops at the end of the drain
+   * - hazard_store_war
+     - a STORE of C0, C2, tile 4 or tile 6 with its last row 0 to 40 cycles late or the request
+       port held low for 30 cycles, with an MMA, ZERO or LOAD writing its tile, a reader of it, or
+       an MMA on both sides of a STORE of an input tile
+     - the STORE source read-busy until its last response, the array slot of a STORE
+   * - hazard_fault_edge
+     - replays that fault again, two faulting rows answered in reverse order, a faulted LOAD or
+       STORE whose faulting row (15 or 0) answers last at the shortest latency with each of 17
+       related or unrelated ops right behind, and a faulting last row placed from t+12 to t+26 of
+       an MMA with a READC, ZERO, LOAD or MMA behind it
+     - the freeze in the cycle after a fault response, the order of the replay against the ops
+       behind it, RESTART behind a faulted op
+   * - hazard_after_flush
+     - a full queue when the trap comes, then every op kind offered in the cycle after the flush,
+       ahead of the replay when it does not touch the faulted tile and behind it when it does,
+       and once more first offered in the flush cycle
+     - the first issue after a freeze, ready in the cycle after a flush
+   * - hazard_chain_edge
+     - an INT8 or INT4 MMA held at the head by a LOAD of its A tile with the last row after 4 to
+       46 cycles, behind one MMA or a chain of two on the same C, and every op kind between two
+       MMAs that would chain
+     - a chain kept at exactly 16 cycles and cut at 17 or more, C read back after each round
+   * - hazard_mem_stall
+     - every response held for 3000 cycles with four LOADs in flight, the request port held low
+       for 3000 cycles in the middle of a STORE, and one response held for 5000 cycles beside
+       other LOADs, with independent MMAs throughout
+     - all 32 tags and 4 contexts in use, MMAs 16 cycles apart through a stall, a held request,
+       completion within 1000 cycles of the end of a stall
+   * - hazard_csr_flight
+     - CSRR and CSRW of FFLAGS, CFG and STATUS right behind one MMA, two MMAs and a chain in every
+       format, CFG written inside an INT8 chain, FFLAGS cleared or set between FP MMAs, and CSR
+       ops behind READC, ZERO, LOAD, STORE and reserved ops
+     - CSR ops behind work in flight
+   * - hazard_rand, hazard_rand_fault
+     - 500 drawn ops of every kind on tiles 0 to 2, C0 and C1 and two 8 KiB memory slots under a
+       drawn LSU configuration, and the same with 6 to 20 faults per 1000 requests and random
+       flushes, two seeds each
+     - hazards of every kind in random order, replay and flush among them
+
+We ran each hazard test at its seed of the test list on the full-size build, and
+hazard_rand and hazard_rand_fault also at seeds 201 to 206. Every run passed, so no hazard test is
+in the known-issues list. In these runs an op accepted by an idle unit issued 2 cycles later, a
+CSR op behind an MMA issued at t+22, a READC or STORE held by the C hazard issued at t+22, and the
+trap came 2 cycles after the done report of the faulted LOAD. A held INT MMA that issued 16 cycles
+after the MMA before it continued the chain, and one that issued later did not, with C correct
+in both cases. A STORE of an input tile between two MMAs moved the second MMA to t+32, and a STORE
+of a C tile did not move it.
+
+No op issued between the done report of a faulted op and the flush after the trap, so the last
+rule above never met a case in a run. At the start of every hazard test the monitor applies that
+rule to 18 fixed pairs of ops and fails unless it rejects exactly the 10 pairs that break it. No
+rule was shown to fail on a planted fault in the unit. We did not run the coverage build, and the
+older tests do not run the rule monitor.
+
 Unit testbenches
 ~~~~~~~~~~~~~~~~
 

@@ -52,11 +52,48 @@ package mxu_tb_hazard_tests_pkg;
     endfunction
 
     task run();
+      self_check();
       forever begin
         @(env.tick);
         step();
       end
     endtask
+
+    // The replay rule on fixed pairs, since a unit that keeps it never gives the rule a case
+    function void expect_conflict(uop_t faulted, uop_t younger, bit conflict);
+      mxu_tb_op f = new(faulted, -1);
+      mxu_tb_op x = new(younger, -1);
+      string why = replay_conflict(f, x);
+      if ((why != "") != conflict) begin
+        fail($sformatf("replay rule self-check: %s behind a faulted %s of tile %0d gives \"%s\"",
+                       younger.op.name(), faulted.op.name(), faulted.tile, why));
+      end
+    endfunction
+
+    function void self_check();
+      uop_t load_in = mk_load(3, '0);
+      uop_t load_c = mk_load(N_IN_TILES + 1, '0);
+      uop_t store_in = mk_store(4, '0);
+      uop_t store_c = mk_store(N_IN_TILES + 2, '0);
+      expect_conflict(load_in, mk_store(5, '0), 1'b1);
+      expect_conflict(load_in, mk_mma(0, 3, 1, FMT_INT8), 1'b1);
+      expect_conflict(load_in, mk_load(3, '0), 1'b1);
+      expect_conflict(load_in, mk_readc(3, 0), 1'b0);
+      expect_conflict(load_in, mk_load(7, '0), 1'b0);
+      expect_conflict(load_in, mk_mma(1, 0, 1, FMT_INT8), 1'b0);
+      expect_conflict(load_in, mk_store(13, '0), 1'b0);
+      expect_conflict(load_c, mk_zero(1), 1'b1);
+      expect_conflict(load_c, mk_readc(1, 5), 1'b1);
+      expect_conflict(load_c, mk_mma(1, 0, 1, FMT_E4M3), 1'b1);
+      expect_conflict(load_c, mk_readc(2, 5), 1'b0);
+      expect_conflict(store_in, mk_load(6, '0), 1'b1);
+      expect_conflict(store_in, mk_store(5, '0), 1'b1);
+      expect_conflict(store_in, mk_mma(0, 4, 1, FMT_INT8), 1'b0);
+      expect_conflict(store_c, mk_mma(2, 0, 1, FMT_INT4), 1'b1);
+      expect_conflict(store_c, mk_zero(2), 1'b1);
+      expect_conflict(store_c, mk_readc(2, 0), 1'b0);
+      expect_conflict(store_c, mk_zero(3), 1'b0);
+    endfunction
 
     function void step();
       bit out = last_rst_n;
