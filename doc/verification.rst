@@ -527,7 +527,7 @@ met.
        for 3000 cycles in the middle of a STORE, and one response held for 5000 cycles beside
        other LOADs, with independent MMAs throughout
      - all 32 tags and 4 contexts in use, MMAs 16 cycles apart through a stall, a held request,
-       completion within 1000 cycles of the end of a stall
+       the unit idle within 1000 cycles of the end of each of the first two stalls
    * - hazard_csr_flight
      - CSRR and CSRW of FFLAGS, CFG and STATUS right behind one MMA, two MMAs and a chain in every
        format, CFG written inside an INT8 chain, FFLAGS cleared or set between FP MMAs, and CSR
@@ -539,14 +539,14 @@ met.
        flushes, two seeds each
      - hazards of every kind in random order, replay and flush among them
 
-We ran each hazard test at its seed of the test list on the full-size build, and
-hazard_rand and hazard_rand_fault also at seeds 201 to 206. Every run passed, so no hazard test is
-in the known-issues list. In these runs an op accepted by an idle unit issued 2 cycles later, a
-CSR op behind an MMA issued at t+22, a READC or STORE held by the C hazard issued at t+22, and the
-trap came 2 cycles after the done report of the faulted LOAD. A held INT MMA that issued 16 cycles
-after the MMA before it continued the chain, and one that issued later did not, with C correct
-in both cases. A STORE of an input tile between two MMAs moved the second MMA to t+32, and a STORE
-of a C tile did not move it.
+We ran each hazard test at its seed of the test list on the full-size build. On the build before
+the last change to the monitor we also ran hazard_rand and hazard_rand_fault at seeds 201 to 206.
+Every run passed, so no hazard test is in the known-issues list. In these runs an op accepted by
+an idle unit issued 2 cycles later, a CSR op behind an MMA issued at t+22, a READC or STORE held
+by the C hazard issued at t+22, and the trap came 2 cycles after the done report of the faulted
+LOAD. A held INT MMA issued exactly 16 cycles after the MMA before it when its LOAD was done in
+time and 17 to 47 cycles after it otherwise, and C matched the model in every round. A STORE of an
+input tile between two MMAs moved the second MMA to t+32, and a STORE of a C tile did not move it.
 
 No op issued between the done report of a faulted op and the flush after the trap, so the last
 rule above never met a case in a run. At the start of every hazard test the monitor applies that
