@@ -15,6 +15,7 @@ module tb_top;
   import mxu_tb_reset_tests_pkg::*;
   import mxu_tb_num_tests_pkg::*;
   import mxu_tb_review_tests_pkg::*;
+  import mxu_tb_hazard_tests_pkg::*;
 
 
   logic clk = 1'b0;
@@ -192,6 +193,16 @@ module tb_top;
       "review_gating": return mxu_tb_maker#(review_gating_test)::make(env);
       "review_c_port": return mxu_tb_maker#(review_c_port_test)::make(env);
       "review_mem_pass": return mxu_tb_maker#(review_mem_pass_test)::make(env);
+      "hazard_queue_edge": return mxu_tb_maker#(hazard_queue_edge_test)::make(env);
+      "hazard_drain_edge": return mxu_tb_maker#(hazard_drain_edge_test)::make(env);
+      "hazard_store_war": return mxu_tb_maker#(hazard_store_war_test)::make(env);
+      "hazard_fault_edge": return mxu_tb_maker#(hazard_fault_edge_test)::make(env);
+      "hazard_after_flush": return mxu_tb_maker#(hazard_after_flush_test)::make(env);
+      "hazard_chain_edge": return mxu_tb_maker#(hazard_chain_edge_test)::make(env);
+      "hazard_mem_stall": return mxu_tb_maker#(hazard_mem_stall_test)::make(env);
+      "hazard_csr_flight": return mxu_tb_maker#(hazard_csr_flight_test)::make(env);
+      "hazard_rand": return mxu_tb_named_maker#(hazard_rand_test)::make(env, name);
+      "hazard_rand_fault": return mxu_tb_named_maker#(hazard_rand_fault_test)::make(env, name);
       default: return null;
     endcase
   endfunction
