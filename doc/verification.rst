@@ -183,7 +183,7 @@ Checks made in every test
      - issue and completion
    * - a LOAD issues with no older STORE incomplete, a STORE with no older LOAD or STORE incomplete
      - memory order
-   * - CSRR and CSRW issue with no older memory op incomplete and no MMA before its t+21
+   * - CSRR and CSRW issue with no older memory op incomplete and no MMA before its t+22
      - issue and completion
    * - LOADs and STOREs send their rows op by op in issue order, each op rows start..15 in
        increasing order at base + r x stride, and store data equals the model's tile row
@@ -564,8 +564,7 @@ the reference model as they stand. Besides them, each test runs a rule monitor
 
 - ``o_uop_ready`` is low only when 8 ops were queued at the start of the cycle.
 - At most four LOADs and STOREs are issued and not reported done, one for each context.
-- A CSRR or CSRW issues no earlier than t+22 of the MMA before it. The scoreboard itself allows
-  t+21.
+- A CSRR or CSRW issues no earlier than t+22 of the MMA before it, as the scoreboard also checks.
 - A LOAD into an input tile issues no earlier than t+15 of the last MMA that reads the tile.
 - A writer of the source of a STORE (a LOAD into the tile, an MMA or ZERO of the C) issues after
   the last response of the STORE.

@@ -103,7 +103,7 @@ class mxu_tb_scoreboard;
         if (mem_q.size() > 0) begin
           error($sformatf("%s issued before the older %s completed", op.show(), mem_q[0].show()));
         end
-        if (cycle <= last_mma_issue + SLOT_VISIBLE - 2) begin
+        if (cycle < last_mma_issue + SLOT_VISIBLE) begin
           error($sformatf(
                 "%s issued %0d cycles after an MMA, before it completed",
                 op.show(),
