@@ -11,12 +11,13 @@ drain from the array to the result stage would not route and that the port delay
 LSU response register. The drain and the port timing were changed, and the change was reviewed once
 more by a reviewer with only the requirements and the plan. Its rows are in the third table. The 4x4
 layout of mxu_arr then missed on the B broadcast, and the operand registers moved from mxu_unpk into
-mxu_arr. The findings on the broadcast and on that move are in the fourth table. The last column
-names the test or run that covers each row. A test on the known-issues list beside the test list
-runs but does not yet pass. A row covered by ``make pnr`` stays open until the units that it names
-pass that run, and the Layout section of the README gives the state of each unit and the figures
-of ``make arr_full``. ``make gl`` has not run since the operand registers moved, so DR-20 is covered
-by its tests and proofs only.
+mxu_arr. The findings on the broadcast and on that move are in the fourth table. The placement
+of the full-size array in ``make arr_full`` then showed the CFG gating enable missing the cycle,
+and that row is in the last table. The last column names the test or run that covers each row. A
+test on the known-issues list beside the test list runs but does not yet pass. A row covered by
+``make pnr`` stays open until the units that it names pass that run, and the Layout section of the
+README gives the state of each unit and the figures of ``make arr_full``. ``make gl`` has not run
+since the operand registers moved, so DR-20 is covered by its tests and proofs only.
 
 First review
 ------------
@@ -295,3 +296,34 @@ Operand path
        constraints and reports that it did. The layout report names the latency used for each
        unit.
      - ``make pnr`` with every unit, mxu_unpk_4 included
+
+Full-size array
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - DR-22
+     - The CFG gating enable at 16x16. One flop in mxu_csr drives the accumulator clock gate of
+       all 256 cells. On the placement parasitics of ``make arr_full`` the repair before clock
+       tree synthesis drives the net through a chain of more than 30 buffers (1,735 ps), and the
+       path into g_row[15].g_col[15] misses the 2.5 ns cycle by 2,517 ps.
+     - high
+     - mxu_arr keeps one copy of the enable per row of PEs beside the step-control copies, reset,
+       on the free clock and loaded in every cycle, so one flop drives the 16 cells of its row. A
+       CSRW of CFG reaches the cells one cycle later, in the second cycle after its issue, which
+       is before the first step of any op behind it. Gating never changes a result, so an enable
+       that changes between two steps of one op is also harmless.
+     - - the assertion ``a_row_gate_en`` (mxu_arr) in every test
+       - ``tb_arr`` and ``tb_arr_2``, with the gating enable switched at random, also between two
+         steps of one op, against the model and the free-running array, and the enable at every
+         cell checked against the cycle before
+       - the array proofs of ``make formal``, where the enable is a free input in every cycle
+       - ``fp_gating`` and ``int_corners`` (gating off and on)
+       - ``make arr_full``, not rerun after the change, so the row stays open

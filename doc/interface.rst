@@ -356,7 +356,9 @@ or to read-only registers are ignored.
      - RO
      - 0
 
-GATE_EN changes power only. Results and cycle counts are the same with it on or off.
+GATE_EN changes power only. Results and cycle counts are the same with it on or off. A CSRW of
+CFG reaches the accumulator clock gates in the second cycle after its issue cycle, which is before
+the first array step of any op behind it.
 
 A CSRR issues only when every older op is complete, and it is itself in flight until its result, so
 STATUS read by a CSRR always shows busy set and freeze clear. Only the count carries information

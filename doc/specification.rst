@@ -49,10 +49,10 @@ Units
        fine pre-shift, Booth encoding of B, and the broadcast of each decoded row to its operand
        register in mxu_arr
    * - mxu_arr
-     - the op register for mxu_res, one copy of the step controls per row of PEs, one operand
-       register per A row and per B column, 16x16 PEs, each with the Booth partial products of
-       every K pair of a step in one carry-save tree with its accumulator, and the drain
-       register and bus of every row pair and column
+     - the op register for mxu_res, one copy of the step controls and of the CFG gating enable
+       per row of PEs, one operand register per A row and per B column, 16x16 PEs, each with the
+       Booth partial products of every K pair of a step in one carry-save tree with its
+       accumulator, and the drain register and bus of every row pair and column
    * - mxu_fpal
      - one per PE: lane placement into the exact FP window, exponent maximum, special-value
        sticky bits
@@ -172,6 +172,11 @@ A signal "in cycle x" is high during cycle x and is taken at the clock edge that
   cleared by the trap pulse.
 - ``csr_cmd`` (mxu_seq to mxu_csr): in the issue cycle. A CSRW takes effect at the end of that
   cycle. CSRR data is registered and comes out in t+1.
+- ``gate_en`` (mxu_csr to mxu_arr): the GATE_EN bit of CFG from its register in mxu_csr. mxu_arr
+  loads it in every cycle into one copy per PE row, for the same reason as ``pe_ctl``, so a CSRW
+  of CFG issued in cycle x reaches the cells in x+2. An op behind the CSRW issues in x+1 at the
+  earliest and runs its first step in x+3, so it sees the new value. Gating never changes a
+  result, so the cycle in which a change arrives matters for power only.
 
 Drain and result halves
 -----------------------
@@ -314,9 +319,9 @@ Storage and reset
 - mxu_arr keeps one operand register per A row and per B column. Each takes its clock from
   ``mxu_clkgate``, enabled in array steps only, and holds data only and is not reset.
 - Reset clears control state only. Tile contents are undefined after reset.
-- The op register of mxu_arr and its copies of the step controls run on the free clock, are
-  reset and load in every cycle. An idle array therefore holds valid low, and every copy is
-  known from the first cycle after reset, whatever the operand registers hold.
+- The op register of mxu_arr and its copies of the step controls and of the gating enable run
+  on the free clock, are reset and load in every cycle. An idle array therefore holds valid low,
+  and every copy is known from the first cycle after reset, whatever the operand registers hold.
 - A reset in either beat of a drain clears the beat flags and the valid bits of the result lanes,
   so the cut drain sends no further beat and sets no flag after the reset.
 
@@ -388,13 +393,13 @@ and the B broadcast, which runs the full height of the column.
      - 764 / (769 + 653), of which the drain 46% and B 8%
      - 54%
    * - horizontal wires per row
-     - 4 lanes x 36 bits (``a_lane_t``) + 3 (``pe_ctl_t``)
-     - 147
+     - 4 lanes x 36 bits (``a_lane_t``) + 3 (``pe_ctl_t``) + 1 (gating enable)
+     - 148
    * - usable M6 tracks per row
      - 55.8 um / 64 nm = 871, x 0.75 = 653, less 55.8 / 10.8 x 13 = 67
      - 586
    * - horizontal share
-     - 147 / 586
+     - 148 / 586
      - 25%
 
 The count fits. The drain and the B broadcast take about half of the usable vertical tracks,

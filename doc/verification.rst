@@ -482,7 +482,7 @@ with a row pair, and its result stage has one empty half.
      - ``mxu_ldst``
      - memory and LSU models in random and directed phases with faults, resets and backpressure
    * - ``tb_arr``
-     - ``mxu_unpk`` and two ``mxu_arr``, one gated and one free-running
+     - ``mxu_unpk`` and two ``mxu_arr``, one with gating switched at random and one free-running
      - ``mxu_dp_model_pkg`` and each other
    * - ``tb_fpal``
      - ``mxu_unpk`` and one ``mxu_pe``, with the step control and operand registers of
@@ -522,8 +522,13 @@ The unit testbenches carry directed drain cases:
   every format with operands whose even and odd rows differ, so a beat that carried the wrong row
   would be seen, and drains followed at once by step 0 of a chained or a new op. It also runs a
   gated and a free-running array side by side and compares their cells and buses every cycle.
+  The gating enable of the gated array is on most of the time and is switched at random, also
+  between two steps of one op, and the run fails unless it switches both ways inside an op and
+  some cell of a step has its accumulator clock gated.
 - In every cycle ``tb_arr`` also checks the step controls at the ports of every cell and the op
-  at ``o_arr_ctl`` against the tile file beat of the cycle before. In a cycle with no step, every
+  at ``o_arr_ctl`` against the tile file beat of the cycle before, and the gating enable at every
+  cell against the enable of the cycle before (low after a reset edge). A cell whose enable is low
+  must clock its accumulator in every step, in either array. In a cycle with no step, every
   accumulator must still hold the model result of the last op. Twice the array is reset while
   idle, for one cycle and for three, with the tile file presenting steps that set valid, load and
   fp, and the step controls and the op must be zero after every reset edge. The next op starts in
@@ -749,7 +754,9 @@ Both harnesses are reduced builds that keep 16 steps an op. The sequencer harnes
 fault report only when an outstanding op can produce it. One accepted op, chosen by the solver, is
 watched from acceptance to issue. The array harness builds ``mxu_unpk`` and ``mxu_arr`` at a 2x2
 array with 2 K pairs a step (LANES = 2) and keeps a shadow sum of every cell from the raw operand
-bytes. Every trace starts in reset, and all other inputs are free.
+bytes. Every trace starts in reset, and all other inputs are free. The gating enable is one of
+them, so the pair and drain proofs hold whatever cycle it changes in, between two steps of one op
+included.
 
 The array tasks run under the multiclock flow with one clock edge per solver step, so a depth of
 6 is three clock cycles.

@@ -34,6 +34,7 @@ module mxu_arr
 
   pe_out_t [ROWS-1:0][COLS-1:0] pe_out;
   pe_ctl_t [ROWS-1:0] pe_ctl;
+  logic [ROWS-1:0] gate_en;  // CFG gating enable, one copy per row
   a_opnd_t [ROWS-1:0] a_opnd;
   b_opnd_t [COLS-1:0] b_opnd;
   arr_ctl_t arr_ctl_r;
@@ -43,6 +44,9 @@ module mxu_arr
   // of them misses the cycle. The copies are equal, so each is marked keep to stop synthesis
   // from merging them. They run on the free clock and load every cycle, so an idle array
   // holds valid low and every copy leaves reset known.
+  // The gating enable is copied per row in the same way, so it reaches the cells a cycle after
+  // the CFG register. The delay is harmless, because gating never changes a result and a CSR
+  // write issues only once the array is empty.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       arr_ctl_r <= '0;
@@ -53,17 +57,21 @@ module mxu_arr
 
   for (genvar row = 0; row < ROWS; row++) begin : g_row_ctl
     pe_ctl_t pe_ctl_r;
+    logic    gate_en_r;
 
     (* keep *)
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        pe_ctl_r <= '0;
+        pe_ctl_r  <= '0;
+        gate_en_r <= 1'b0;
       end else begin
-        pe_ctl_r <= i_pe_ctl;
+        pe_ctl_r  <= i_pe_ctl;
+        gate_en_r <= i_gate_en;
       end
     end
 
-    assign pe_ctl[row] = pe_ctl_r;
+    assign pe_ctl[row]  = pe_ctl_r;
+    assign gate_en[row] = gate_en_r;
   end
 
   // OPERAND REGISTERS
@@ -116,7 +124,7 @@ module mxu_arr
       ) u_pe (
           .i_clk    (i_clk),
           .i_rst_n  (i_rst_n),
-          .i_gate_en(i_gate_en),
+          .i_gate_en(gate_en[row]),
           .i_valid  (pe_ctl[row].valid),
           .i_load   (pe_ctl[row].load),
           .i_fp     (pe_ctl[row].fp),
@@ -171,6 +179,16 @@ module mxu_arr
 `ifndef SYNTHESIS
   a_row_ctl_equal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pe_ctl == {ROWS{pe_ctl[0]}});
+
+  // A reset cycle clears the copies whatever CFG holds.
+  for (genvar row = 0; row < ROWS; row++) begin : g_gate_check
+    a_row_gate_en :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) gate_en[row] == ($past(
+        i_gate_en
+    ) && $past(
+        i_rst_n
+    )));
+  end
 
   a_row_ctl_decode :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

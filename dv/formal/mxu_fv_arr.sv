@@ -468,7 +468,7 @@ module mxu_fv_arr
     o_event[EV_INT8] = step_r && known_r && (ctl_r.fmt == FMT_INT8);
     o_event[EV_INT4] = step_r && known_r && (ctl_r.fmt == FMT_INT4);
     o_event[EV_CONTINUE] = step_r && int_r && !ctl_r.chain_start && (ctl_r.step == '0) && known_r;
-    o_event[EV_GATED] = step_r && i_gate_en && int_r && known_r;
+    o_event[EV_GATED] = step_r && u_arr.g_row[0].g_col[0].u_pe.i_gate_en && int_r && known_r;
     o_event[EV_FP] = step_r && fp_r;
     o_event[EV_MIXED_SIGN] = step_r && int_r && (ctl_r.a_signed != ctl_r.b_signed) && known_r;
     o_event[EV_FP_CHAIN] = step_r && fp_r && !load_r && known_fp_r;

@@ -57,6 +57,7 @@ module tb_arr #(
   arr_ctl_t op_free;
   pe_out_t [ROWS/2-1:0][COLS-1:0] bus_gated;
   pe_out_t [ROWS/2-1:0][COLS-1:0] bus_free;
+  logic gate_en;  // CFG of the gated array, switched at random and also inside an op
 
   // DESIGN
   mxu_unpk #(
@@ -79,7 +80,7 @@ module tb_arr #(
   ) u_arr_gated (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
-      .i_gate_en  (1'b1),
+      .i_gate_en  (gate_en),
       .i_drain    (drain),
       .i_arr_ctl  (beat.ctl),
       .i_pe_ctl   (pe_ctl),
@@ -112,6 +113,10 @@ module tb_arr #(
   pe_out_t free_cell [ROWS][COLS];
   pe_ctl_t gated_step[ROWS][COLS];  // step controls at the cell ports
   pe_ctl_t free_step [ROWS][COLS];
+  logic gated_gate[ROWS][COLS];  // gating enable at the cell ports
+  logic free_gate [ROWS][COLS];
+  logic gated_clock[ROWS][COLS];  // accumulator clock enables
+  logic free_clock [ROWS][COLS];
 
   for (genvar row = 0; row < ROWS; row++) begin : g_copy_row
     for (genvar col = 0; col < COLS; col++) begin : g_copy_col
@@ -127,6 +132,10 @@ module tb_arr #(
         u_arr_free.g_row[row].g_col[col].u_pe.i_load,
         u_arr_free.g_row[row].g_col[col].u_pe.i_fp
       };
+      assign gated_gate[row][col] = u_arr_gated.g_row[row].g_col[col].u_pe.i_gate_en;
+      assign free_gate[row][col] = u_arr_free.g_row[row].g_col[col].u_pe.i_gate_en;
+      assign gated_clock[row][col] = u_arr_gated.g_row[row].g_col[col].u_pe.acc_en;
+      assign free_clock[row][col] = u_arr_free.g_row[row].g_col[col].u_pe.acc_en;
     end
   end
 
@@ -609,6 +618,9 @@ module tb_arr #(
   int idle_checks;
   int idle_after_op;  // idle checks in the cycle after the last step of an op
   int reset_checks;
+  int gated_cells;  // cells of a step whose accumulator clock was gated
+  int gate_switches[2];  // switches off and on between two steps of one op
+  logic last_gate_en;
   beat_t last_beat;  // the beat and reset that the registers took at the last edge
   bit last_reset;
 
@@ -746,8 +758,9 @@ module tb_arr #(
     odd_beats++;
   endtask
 
-  // Every cell and the op register against the beat and reset of the cycle before.
-  task automatic check_controls(beat_t last, bit last_reset);
+  // Every cell and the op register against the beat, reset and gating enable of the cycle
+  // before. A cell whose copy of the enable is low must clock its accumulator in every step.
+  task automatic check_controls(beat_t last, bit last_reset, logic last_gate);
     bit       array_step;
     pe_ctl_t  want;
     arr_ctl_t want_op;
@@ -773,6 +786,22 @@ module tb_arr #(
                want
                ));
         end
+        if (gated_gate[row][col] !== (last_gate && !last_reset) || free_gate[row][col] !== 1'b0)
+        begin
+          fail($sformatf(
+               "PE(%0d,%0d) gating enable %b (gated) %b (free), expected %b",
+               row,
+               col,
+               gated_gate[row][col],
+               free_gate[row][col],
+               last_gate && !last_reset
+               ));
+        end
+        if (want.valid && (!free_clock[row][col] || (!gated_gate[row][col] &&
+                                                      !gated_clock[row][col]))) begin
+          fail($sformatf("PE(%0d,%0d) gated a step with gating off", row, col));
+        end
+        if (want.valid && !gated_clock[row][col]) gated_cells++;
       end
     end
   endtask
@@ -910,6 +939,7 @@ module tb_arr #(
     rst_n = 1'b0;
     beat  = '0;
     drain = '0;
+    gate_en = 1'b1;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -918,12 +948,13 @@ module tb_arr #(
     checks = stim.checks;
     last_beat = '0;
     last_reset = 1'b0;
+    last_gate_en = 1'b1;
 
     // The drain of an op is driven in its t+18, the cycle of its check.
     foreach (stim.script[i]) begin
       bit op_ended;
       if (cycle != stim.start_cycle + i) fail("script out of step");
-      check_controls(last_beat, last_reset);
+      check_controls(last_beat, last_reset, last_gate_en);
       check_operands(i > 0 && !(last_beat.ctl.valid && !last_beat.ctl.store));
       if (last_reset) begin
         reset_checks++;
@@ -961,8 +992,17 @@ module tb_arr #(
       if (checks_done > 0) check_gating();
       beat = stim.script[i];
       rst_n = !stim.in_reset[i];
+      // Gating is on most of the time. A switch driven with a later step of an op reaches
+      // the cells between two steps of that op.
+      if ($urandom_range(0, gate_en ? 31 : 7) == 0) begin
+        gate_en = !gate_en;
+        if (!stim.in_reset[i] && beat.ctl.valid && !beat.ctl.store && beat.ctl.step != '0) begin
+          gate_switches[gate_en]++;
+        end
+      end
       last_beat = beat;
       last_reset = stim.in_reset[i];
+      last_gate_en = gate_en;
       @(negedge clk);
     end
 
@@ -989,6 +1029,10 @@ module tb_arr #(
            operand_holds
            ));
     end
+    if (gated_cells == 0 || gate_switches[0] == 0 || gate_switches[1] == 0) begin
+      fail($sformatf("coverage: %0d gated cells, %0d switches off and %0d on inside an op",
+                     gated_cells, gate_switches[0], gate_switches[1]));
+    end
     if (drains != stim.op_count - stim.chained_ops || odd_beats != drains ||
         held_copies < FORMATS || reloads[FMT_INT8] == 0 || reloads[FMT_INT4] == 0 ||
         reloads[FMT_E4M3] == 0 || reloads[FMT_E5M2] == 0) begin
@@ -1013,6 +1057,8 @@ module tb_arr #(
              idle_after_op, reset_checks);
     $display("%0d cycles with the drain registers checked, %0d with the operand registers held",
              copy_checks, operand_holds);
+    $display("%0d gated cell steps, gating switched off %0d and on %0d times inside an op",
+             gated_cells, gate_switches[0], gate_switches[1]);
     $display("RESULT: PASS tb_arr");
     $finish;
   end

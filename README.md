@@ -315,6 +315,7 @@ Full-size array. `make arr_full` lays out mxu_arr at 16x16 (256 mxu_pe abstracts
   WC setup is -2,517.1 ps, on i_gate_en of mxu_csr into g_row[15].g_col[15]: the repair before
   clock tree synthesis drove the enable of all 256 cells from one port through a chain of more
   than 30 buffers (1,735 ps). WC hold is +139.1 ps, BC setup -1,670.6 ps and BC hold +86.5 ps.
+  The RTL has since taken a copy of the enable per row of PEs (Known issues).
 
 The full-size run thus reached placement with figures and clock tree synthesis without an end,
 in three attempts. It is a miss, with the placement figures above as its best.
@@ -332,11 +333,16 @@ The block has these open items. No test in the suite fails, and the known-issues
 - The full-size layout of mxu_arr (`make arr_full`) has figures only from placement. Its clock
   tree repair did not end, and its global route still had overflow when it was stopped, so the
   specification's t+1 and t+2 budgets use placement parasitics and leave out clock skew.
-- The CFG gating enable goes from one mxu_csr flop to the clock gate of every cell. At full size
-  the repair before clock tree synthesis drives it through a chain of more than 30 buffers, and the
-  path misses by 2,517 ps on placement parasitics. It needs a copy per row like the step controls,
-  or an exception backed by a rule that CFG is written only while the array is idle, and neither
-  is in the RTL or the constraints.
+- The CFG gating enable went from one mxu_csr flop to the clock gate of every cell, and at full
+  size the repair before clock tree synthesis drove it through a chain of more than 30 buffers and
+  missed by 2,517 ps on placement parasitics (Layout). mxu_arr now keeps one copy of the enable
+  per row of PEs beside the step-control copies, so one flop drives the 16 cells of its row. A
+  CSRW of CFG reaches the cells a cycle later than before, in the second cycle after its issue,
+  which is still before the first step of any op behind it, and gating never changes a result.
+  The change ran through lint, elab, tb_arr and tb_arr_2, the array proof tasks and the gating,
+  CSR and latency top-level tests. `make arr_full`, `make synth`, `make pnr` and `make gl` were
+  not rerun, so the full-size layout has no figure for the new enable path, and the figures in
+  Layout are those of the single net.
 - .ci/run took 33 min 48 s in its last run, past the half hour, while four layout and synthesis
   runs shared the machine. The run before, on a quieter machine, took 24 min 26 s.
 - The new reset tests of an MMA cut by reset use two-cycle resets only, and no mutant run shows
@@ -381,7 +387,8 @@ The block has these open items. No test in the suite fails, and the known-issues
 - No mutant reaches the registers that moved into mxu_arr (the step-control copies, the op
   register and the operand registers). The fixed operator list has no fault for a plain register
   assignment or a reset to '0, so the draw found no eligible line there. They are covered by the
-  array unit testbench, the array proofs and the RTL assertions.
+  array unit testbench, the array proofs and the RTL assertions. The same holds for the per-row
+  copies of the gating enable, which came later and were not drawn.
 - The synthesis flop mapping overstates sequential area, and the macro pin polarities of the
   fakeregfile wrapper are assumed from the Liberty file, which has no function.
 - The FP vectors and the reference model share no code. The generator decodes FP8 with ml-dtypes,
