@@ -339,10 +339,14 @@ The block has these open items. No test in the suite fails, and the known-issues
   per row of PEs beside the step-control copies, so one flop drives the 16 cells of its row. A
   CSRW of CFG reaches the cells a cycle later than before, in the second cycle after its issue,
   which is still before the first step of any op behind it, and gating never changes a result.
-  The change ran through lint, elab, tb_arr and tb_arr_2, the array proof tasks and the gating,
-  CSR and latency top-level tests. `make arr_full`, `make synth`, `make pnr` and `make gl` were
-  not rerun, so the full-size layout has no figure for the new enable path, and the figures in
-  Layout are those of the single net.
+  On this change we ran `make lint`, `make elab`, tb_arr and tb_arr_2, the 20 array tasks of
+  `make formal` with both harness simulations, the mutant rows m32 and m34 on mxu_arr, and 14
+  top-level runs at their listed seeds (smoke_int8, latency_22, fp_gating, int_corners and ten
+  CSR, reset and random tests), and all passed. The full test list, `make coverage` and `.ci/run` were
+  not run, so the test and coverage figures above are still those of the tree before. `make
+  arr_full`, `make synth`, `make pnr` and `make gl` were not rerun either, so the full-size
+  layout has no figure for the new enable path, and the figures in Layout are those of the
+  single net.
 - .ci/run took 33 min 48 s in its last run, past the half hour, while four layout and synthesis
   runs shared the machine. The run before, on a quieter machine, took 24 min 26 s.
 - The new reset tests of an MMA cut by reset use two-cycle resets only, and no mutant run shows
