@@ -229,8 +229,8 @@ package mxu_tb_tests_pkg;
       env.wait_cycles(1);
       require(env.core.valid && !env.rst_n, "no op offered during reset");
       env.wait_issue(first, first_issue);
-      require(env.accept_of.exists(first) && env.accept_of[first] >= env.reset_end_cycle,
-              "first op after reset not accepted");
+      require(env.accept_of.exists(first) && env.accept_of[first] == env.reset_end_cycle,
+              "first op after reset not taken in the first cycle after it");
       settle();
     endtask
   endclass

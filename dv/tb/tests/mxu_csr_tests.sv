@@ -138,8 +138,8 @@ package mxu_tb_csr_tests_pkg;
       first = numbers[0];
       env.wait_issue(first, first_issue);
       settle();
-      require(env.accept_of.exists(first) && env.accept_of[first] >= env.reset_end_cycle,
-              "first CSRR after reset not accepted");
+      require(env.accept_of.exists(first) && env.accept_of[first] == env.reset_end_cycle,
+              "first CSRR after reset not taken in the first cycle after it");
       $display("first CSRR after reset accepted %0d cycles after reset ended",
                env.accept_of[first] - env.reset_end_cycle);
       expect_reset_values(numbers, "after reset under traffic");

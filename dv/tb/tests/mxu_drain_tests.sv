@@ -356,8 +356,8 @@ package mxu_tb_drain_tests_pkg;
       env.wait_issue(first, first_issue);
       settle();
 
-      require(env.accept_of.exists(first) && env.accept_of[first] >= env.reset_end_cycle,
-              "the first op after reset was not accepted");
+      require(env.accept_of.exists(first) && env.accept_of[first] == env.reset_end_cycle,
+              "the first op after reset was not taken in the first cycle after it");
       $display("after reset: accept %0d, issue %0d, i_mem_idle %0d, first request %0d",
                env.accept_of[first] - env.reset_end_cycle, first_issue - env.reset_end_cycle,
                mem_idle_after_reset - env.reset_end_cycle,
