@@ -179,6 +179,30 @@ module tb_top;
         reset_mma_test t = new(env, name, 9, FMT_E5M2, FIRST_CSRR);
         return t;
       end
+      "reset_sweep_long": begin
+        reset_sweep_test t = new(env, name, '{5, 16});
+        return t;
+      end
+      "reset_cut_int8": begin
+        reset_cut_sweep_test t = new(env, name, FMT_INT8, '{1, 2, 3, 5, 16});
+        return t;
+      end
+      "reset_cut_int4": begin
+        reset_cut_sweep_test t = new(env, name, FMT_INT4, '{1, 2, 3, 5, 16});
+        return t;
+      end
+      "reset_cut_e4m3": begin
+        reset_cut_sweep_test t = new(env, name, FMT_E4M3, '{1, 2, 3, 5, 16});
+        return t;
+      end
+      "reset_cut_e5m2": begin
+        reset_cut_sweep_test t = new(env, name, FMT_E5M2, '{1, 2, 3, 5, 16});
+        return t;
+      end
+      "reset_mem": begin
+        reset_mem_test t = new(env, name, '{1, 2, 3, 5, 16}, 40);
+        return t;
+      end
       default: return null;
     endcase
   endfunction

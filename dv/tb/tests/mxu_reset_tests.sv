@@ -10,6 +10,10 @@ package mxu_tb_reset_tests_pkg;
   localparam addr_t RESET_AREA = 64'h7A00_0000;  // tile images, 4 KiB apart
   localparam addr_t RESET_FAULT_AREA = 64'h7A10_0000;  // source of the faulting LOAD
   localparam addr_t RESET_RESULT_AREA = 64'h7B00_0000;
+  localparam addr_t MEM_SOURCE_AREA = 64'h7C00_0000;  // traffic cut by reset, 4 KiB slots
+  localparam addr_t MEM_SINK_AREA = 64'h7C10_0000;
+  localparam addr_t MEM_FRESH_AREA = 64'h7C20_0000;  // reloads after the reset
+  localparam addr_t MEM_CHECK_AREA = 64'h7C30_0000;
   localparam int FAULT_ROW = 5;
   localparam int SLOW_ROW = 9;
   localparam int SLOW_LATENCY = 20;
@@ -34,6 +38,7 @@ package mxu_tb_reset_tests_pkg;
     int reset_start = -1;  // first cycle of the last reset
     int first_after = -1;  // first cycle after the last reset
     bit last_rst_n = 1'b1;
+    int zero_c = 1;  // C tile of a ZERO offered first
 
     function new(mxu_tb_env env, string name);
       super.new(env, name);
@@ -100,9 +105,9 @@ package mxu_tb_reset_tests_pkg;
         end
         FIRST_LOAD: first = env.push_after_reset(loads.pop_front());
         FIRST_ZERO: begin
-          first = env.push_after_reset(mk_zero(1));
-          void'(env.push_after_reset(mk_store(9, RESET_RESULT_AREA + 64'h2000)));
-          void'(env.push_after_reset(mk_readc(1, 15)));
+          first = env.push_after_reset(mk_zero(zero_c));
+          void'(env.push_after_reset(mk_store(N_IN_TILES + zero_c, RESET_RESULT_AREA + 64'h2000)));
+          void'(env.push_after_reset(mk_readc(zero_c, 15)));
         end
       endcase
       foreach (CSR_ADDRS[n]) csrs.push_back(env.push_after_reset(mk_csrr(CSR_ADDRS[n])));
@@ -382,6 +387,7 @@ package mxu_tb_reset_tests_pkg;
     int offset;  // first reset cycle, counted from the MMA issue
     fmt_e fmt;
     first_e kind;
+    int length = 2;
     bit poison;  // C images carry a signalling NaN in word 0 of every row
 
     function new(mxu_tb_env env, string name, int offset, fmt_e fmt, first_e kind);
@@ -407,11 +413,19 @@ package mxu_tb_reset_tests_pkg;
     endfunction
 
     task body();
+      watch_results();
+      fork
+        monitor();
+      join_none
+      cut_round();
+    endtask
+
+    // ONE CUT MMA
+    task cut_round();
       uop_t loads[$];
       int csrs[$];
       int reads[$];
       int cut[$];
-      int length = 2;
       int zero;
       int zero_issue;
       int queue_latency;
@@ -424,12 +438,8 @@ package mxu_tb_reset_tests_pkg;
       int fflags;
       int traps;
       addr_t stored = RESET_RESULT_AREA + 64'h4000;
-      string what = $sformatf("reset at t+%0d of the %s MMA", offset, fmt.name());
-
-      watch_results();
-      fork
-        monitor();
-      join_none
+      string what = $sformatf(
+          "reset at t+%0d of the %s MMA for %0d cycles", offset, fmt.name(), length);
 
       // CFG and FFLAGS away from their reset values. In FP the cut MMA would set invalid.
       poison = 1'b1;
@@ -474,12 +484,26 @@ package mxu_tb_reset_tests_pkg;
       $display("%s: MMA issue %0d, reset %0d..%0d, first op taken %0d cycles after reset",
                what, mma_issue, reset_start, first_after - 1,
                env.accept_of.exists(first) ? env.accept_of[first] - first_after : -1);
-      require(mma_issue >= 0 && reset_start == mma_issue + offset, $sformatf(
-              "%s: reset began at t+%0d", what, reset_start - mma_issue));
+
+      // A reset in the issue cycle cuts the MMA before its issue report.
+      if (offset == 0) begin
+        require(mma_issue < 0 && reset_start == planned, $sformatf(
+                "%s: the MMA issued or the reset began off its issue cycle", what));
+      end else begin
+        require(mma_issue >= 0 && reset_start == mma_issue + offset, $sformatf(
+                "%s: reset began at t+%0d", what, reset_start - mma_issue));
+      end
       require(first_after == planned + length && env.reset_end_cycle == first_after, $sformatf(
               "%s: reset did not end as planned", what));
+
+      // The chained MMA issues at t+16 when the reset starts after that cycle.
       foreach (cut[n]) begin
-        require(!env.issue_of.exists(cut[n]), $sformatf("%s: a cut op issued", what));
+        if (n == 0 && offset > STEPS) begin
+          require(env.issue_of.exists(cut[n]) && env.issue_of[cut[n]] == mma_issue + STEPS,
+                  $sformatf("%s: the chained MMA did not issue at t+%0d", what, STEPS));
+        end else begin
+          require(!env.issue_of.exists(cut[n]), $sformatf("%s: a cut op issued", what));
+        end
       end
       require(env.accept_of.exists(first) && env.accept_of[first] == first_after, $sformatf(
               "%s: the first op after reset was not taken in the first cycle after it", what));
@@ -507,6 +531,309 @@ package mxu_tb_reset_tests_pkg;
       else expect_csr(fflags, '0, 32'h4, {what, ", FFLAGS invalid after the FP MMA"});
       env.sb.compare_memory();
       require_compared(ROWS);
+    endtask
+  endclass
+
+  // RESET AT EVERY CYCLE OF AN MMA
+  // The cut of reset_mma for every reset start from the issue cycle to t+22, in one format.
+  // The reset length and the first op after it change from round to round, and a ZERO
+  // offered first clears C0, so a write-back of the cut op after the reset would show.
+  class reset_cut_sweep_test extends reset_mma_test;
+    int lengths[$];
+    int rounds_of[string];
+
+    function new(mxu_tb_env env, string name, fmt_e fmt, int reset_lengths[$]);
+      super.new(env, name, 0, fmt, FIRST_CSRR);
+      lengths = reset_lengths;
+      zero_c  = 0;
+    endfunction
+
+    function void count(string what);
+      if (!rounds_of.exists(what)) rounds_of[what] = 0;
+      rounds_of[what]++;
+    endfunction
+
+    task body();
+      int shift = int'(fmt);
+      watch_results();
+      fork
+        monitor();
+      join_none
+
+      for (offset = 0; offset <= SLOT_VISIBLE; offset++) begin
+        length = lengths[(offset+shift)%lengths.size()];
+        kind   = first_e'((offset + shift) % FIRST_KINDS);
+        cut_round();
+        count($sformatf("%0d-cycle reset", length));
+        count($sformatf("first op %s", kind.name()));
+      end
+      foreach (rounds_of[what]) $display("rounds with %-20s %0d", what, rounds_of[what]);
+      foreach (lengths[n]) begin
+        require(rounds_of.exists($sformatf("%0d-cycle reset", lengths[n])), $sformatf(
+                "no round with a %0d-cycle reset", lengths[n]));
+      end
+      require(rounds_of.size() == lengths.size() + FIRST_KINDS,
+              "not every first op kind was offered after a reset");
+    endtask
+  endclass
+
+  // RESET IN LOAD AND STORE TRAFFIC
+  // Three overlapping LOADs, one with a faulted row, and two STOREs queued behind them run
+  // under request backpressure and are cut by a reset, one point a round, spread over the
+  // traffic. The rounds take three response modes in turn: responses as drawn, every
+  // response held from the first offer to the first cycle after the reset, so that the tags
+  // run out, and responses held from the first reset cycle to 8 cycles after the reset. The
+  // program after the reset loads the tiles of the cut LOADs from other data and stores
+  // them. When it starts with a ZERO of C1, the STORE of C1 behind it reads the tile while
+  // old responses of the cut LOAD of C1 still arrive, so one that reached the tile shows.
+  class reset_mem_test extends mxu_reset_base_test;
+    int lengths[$];
+    int points;  // rounds with a reset
+    int tally[string];
+    string required[$];
+    int rounds;
+    first_e kind;  // first op after the reset of this round
+    int first_request = -1;  // first LSU request after the last reset
+    int first_mem_idle = -1;  // first cycle out of reset with i_mem_idle high
+
+    function new(mxu_tb_env env, string name, int reset_lengths[$], int points);
+      super.new(env, name);
+      lengths = reset_lengths;
+      this.points = points;
+      required = '{
+          "request held across the reset edge",
+          "request taken in the last cycle",
+          "every tag outstanding",
+          "LOAD part requested",
+          "STORE part sent",
+          "fault freeze, trap pending",
+          "ready high in a reset cycle",
+          "response in a reset cycle",
+          "old response in the first cycle after",
+          "i_mem_idle high in the first cycle after",
+          "i_mem_idle low in the first cycle after",
+          "old C1 responses behind a ZERO of C1",
+          "first op FIRST_CSRR",
+          "first op FIRST_CSRW",
+          "first op FIRST_LOAD",
+          "first op FIRST_ZERO"
+      };
+      foreach (lengths[n]) required.push_back($sformatf("%0d-cycle reset", lengths[n]));
+    endfunction
+
+    function void count(string what);
+      if (!tally.exists(what)) tally[what] = 0;
+      tally[what]++;
+    endfunction
+
+    // MONITOR
+    function void watch_cycle();
+      if (last_rst_n && first_after >= 0) begin
+        if (env.s_req_valid && first_request < 0) first_request = env.cycle;
+      end
+      if (env.rst_n && env.lsu.idle && first_mem_idle < 0) first_mem_idle = env.cycle + 1;
+    endfunction
+
+    function void before_reset();
+      if (env.s_req_valid && env.req_waiting) count("request held across the reset edge");
+      if (env.s_req_valid && !env.req_waiting) count("request taken in the last cycle");
+      if (env.lsu.open_q.size() > 0) count("responses outstanding");
+      if (env.lsu.open_q.size() + int'(env.lsu.rsp_valid) >= N_TAGS) begin
+        count("every tag outstanding");
+      end
+      if (env.sb.freeze_cycle >= 0 && !env.sb.trap_open) count("fault freeze, trap pending");
+      if (env.sb.trap_open) count("trap pulsed, no flush yet");
+      foreach (env.sb.mem_q[n]) begin
+        if (env.sb.mem_q[n].next_row > int'(env.sb.mem_q[n].u.row) &&
+            env.sb.mem_q[n].next_row < ROWS) begin
+          count((env.sb.mem_q[n].u.op == OP_STORE) ? "STORE part sent" : "LOAD part requested");
+        end
+      end
+    endfunction
+
+    function void in_reset();
+      if (env.lsu.ready) count("ready high in a reset cycle");
+      if (env.lsu.rsp_valid) count("response in a reset cycle");
+      if (env.lsu.rsp_valid && env.lsu.rsp.fault) count("faulted response in a reset cycle");
+    endfunction
+
+    // An old read of the C1 source is still to be answered.
+    function bit c1_response_due();
+      addr_t low = MEM_SOURCE_AREA + 64'h1000;
+      foreach (env.lsu.open_q[n]) begin
+        if (!env.lsu.open_q[n].write && env.lsu.open_q[n].addr >= low &&
+            env.lsu.open_q[n].addr < low + 64'h1000) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function void after_reset();
+      first_request  = -1;
+      first_mem_idle = env.lsu.idle ? env.cycle + 1 : -1;
+      if (kind == FIRST_ZERO && c1_response_due()) begin
+        count("old C1 responses behind a ZERO of C1");
+      end
+      if (env.lsu.rsp_valid) count("old response in the first cycle after");
+      if (env.lsu.idle) count("i_mem_idle high in the first cycle after");
+      else count("i_mem_idle low in the first cycle after");
+    endfunction
+
+    // TILE IMAGES
+    function void image(ref row_data_t rows[ROWS], input int tile);
+      foreach (rows[r]) rows[r] = rand_row();
+    endfunction
+
+    // Writes fresh rows at three 4 KiB slots from base, enough for a 128-byte stride
+    function void fill(addr_t base);
+      for (int slot = 0; slot < 3; slot++) begin
+        for (int r = 0; r < 2 * ROWS; r++) begin
+          env.mem_write(base + addr_t'(slot) * 64'h1000 + addr_t'(r * ROW_BYTES), rand_row());
+        end
+      end
+    endfunction
+
+    // THE TRAFFIC
+    function void push_traffic();
+      fill(MEM_SOURCE_AREA);
+      env.lsu.add_fault(MEM_SOURCE_AREA + 64'h1000 + 7 * ROW_BYTES, 4'd5);
+      void'(env.push(mk_load(4, MEM_SOURCE_AREA)));
+      void'(env.push(mk_load(9, MEM_SOURCE_AREA + 64'h1000, 64, 3)));
+      void'(env.push(mk_load(5, MEM_SOURCE_AREA + 64'h2000, 128)));
+      void'(env.push(mk_store(0, MEM_SINK_AREA)));
+      void'(env.push(mk_store(8, MEM_SINK_AREA + 64'h1000, 192, 6)));
+      void'(env.push(mk_csrr(CSR_FFLAGS)));
+    endfunction
+
+    // The cut tiles again from other data, and every one of them stored
+    function void push_check();
+      fill(MEM_FRESH_AREA);
+      void'(env.push_after_reset(mk_load(4, MEM_FRESH_AREA)));
+      void'(env.push_after_reset(mk_load(9, MEM_FRESH_AREA + 64'h1000, 64, 0)));
+      void'(env.push_after_reset(mk_load(5, MEM_FRESH_AREA + 64'h2000, 128)));
+      void'(env.push_after_reset(mk_store(4, MEM_CHECK_AREA)));
+      void'(env.push_after_reset(mk_store(9, MEM_CHECK_AREA + 64'h1000)));
+      void'(env.push_after_reset(mk_store(5, MEM_CHECK_AREA + 64'h2000)));
+      void'(env.push_after_reset(mk_store(8, MEM_CHECK_AREA + 64'h3000)));
+    endfunction
+
+    // ONE ROUND
+    task round(int k, int length, int mode, output int span);
+      int after;
+      int csrs[$];
+      int start;
+      int traps;
+      int accept_at;
+      string what = $sformatf("reset at offset %0d for %0d cycles, response mode %0d", k, length,
+                              mode);
+
+      // The unit is idle and holds the images of this round.
+      kind = first_e'(rounds % FIRST_KINDS);
+      env.cfg.req_ready_pct = 40;
+      env.core.hold = 1'b1;
+      push_traffic();
+      if (mode == 1) env.lsu.hold_until = env.cycle + 100000;
+      env.wait_cycles(1);
+      env.core.hold = 1'b0;
+      start = env.cycle + 2;
+
+      // without a reset, measures the traffic
+      if (k < 0) begin
+        env.wait_quiet();
+        span = env.cycle - start;
+        env.cfg.req_ready_pct = 100;
+        return;
+      end
+
+      for (int c = start + k - 2; c <= start + k + length; c++) begin
+        while (env.cycle < c) env.wait_cycles(1);
+        if (c == start + k - 2) begin
+          after = push_after(kind, csrs);
+          push_check();
+          env.reset_left = length;
+          if (mode == 1) env.lsu.hold_until = start + k + length;
+          if (mode == 2) env.lsu.hold_until = start + k + length + 8;
+        end
+      end
+      require(reset_start == start + k, $sformatf(
+              "%s: reset began %0d cycles after the first offer", what, reset_start - start));
+      require(env.reset_end_cycle == start + k + length, $sformatf(
+              "%s: reset did not end as planned", what));
+      require(first_after == env.reset_end_cycle, $sformatf(
+              "%s: first cycle after reset not seen", what));
+      traps = env.trap_cycles.size();
+      env.cfg.req_ready_pct = 100;
+      env.wait_quiet();
+
+      accept_at = env.accept_of.exists(after) ? env.accept_of[after] : -1;
+      require(accept_at == env.reset_end_cycle, $sformatf(
+              "%s: first op after reset taken %0d cycles after reset ended", what,
+              accept_at - env.reset_end_cycle));
+      require(env.trap_cycles.size() == traps, $sformatf("%s: trap after reset", what));
+      require(first_request >= 0 && first_mem_idle >= 0 && first_request >= first_mem_idle,
+              $sformatf("%s: first request after reset in %0d, i_mem_idle first high in %0d",
+                        what, first_request, first_mem_idle));
+      if (first_request == first_mem_idle) count("request in the first cycle of i_mem_idle");
+      expect_after(kind, after, csrs, what);
+
+      // Every stored row of the program after the reset must be known to the model.
+      for (int slot = 0; slot < 4; slot++) begin
+        for (int r = 0; r < ROWS; r++) begin
+          row_data_t known;
+          void'(env.model.mem_read_mask(MEM_CHECK_AREA + addr_t'(slot) * 64'h1000 +
+                                        addr_t'(r * ROW_BYTES), known));
+          require(known == '1, $sformatf("%s: the model does not know row %0d of check slot %0d",
+                                         what, r, slot));
+        end
+      end
+      env.sb.compare_memory();
+      require_compared(4 * ROWS);
+      count($sformatf("first op %s", kind.name()));
+      count($sformatf("%0d-cycle reset", length));
+      if (env.trace) $display("%0d %s done", env.cycle, what);
+      rounds++;
+    endtask
+
+    task body();
+      int span;
+      int step;
+      int cuts[$];
+      uop_t loads[$];
+      watch_results();
+      fork
+        monitor();
+      join_none
+      env.ready_in_reset      = 1'b1;
+      env.cfg.lat_min         = 4;
+      env.cfg.lat_max         = 40;
+      env.cfg.ready_burst_max = 6;
+      env.cfg.gap_pct         = 0;
+
+      images(loads);
+      foreach (loads[n]) void'(env.push(loads[n]));
+      settle();
+      round(-1, 0, 0, span);
+      $display("traffic runs %0d cycles without a reset", span);
+      require(env.trap_cycles.size() == 1, "the traffic did not trap once without a reset");
+      settle();
+
+      // The first reset meets the first offer, before any request. The later points move
+      // with the seed, so two seeds cover different cycles.
+      step = (span + 4 + points - 1) / points;
+      cuts.push_back(1);
+      for (int k = 2 + $urandom_range(step - 1, 0); k <= span + 4; k += step) cuts.push_back(k);
+      foreach (cuts[n]) begin
+        int unused;
+        round(cuts[n], lengths[rounds%lengths.size()], rounds % 3, unused);
+        settle();
+      end
+
+      foreach (tally[what]) $display("tally %-42s %0d", what, tally[what]);
+      foreach (required[n]) begin
+        require(tally.exists(required[n]), $sformatf("no round with %s", required[n]));
+      end
+      $display("%0d rounds, traffic of %0d cycles", rounds, span);
     endtask
   endclass
 
