@@ -230,8 +230,9 @@ table, and a name that is not in it, or that builds a test of another name, fail
      - save and restore of every tile, reserved encodings
    * - reset_mid
      - reset while requests are outstanding, a chain is in the array and a STORE is half sent,
-       with old responses still arriving, and an op offered in the first cycle after reset
-     - reset in mid-traffic, reset gated on ``i_mem_idle``
+       with old responses still arriving, and an op offered in the last reset cycle
+     - reset in mid-traffic, reset gated on ``i_mem_idle``, the op taken in the first cycle after
+       reset
    * - latency_22
      - per format, an MMA followed at once and late by a STORE of its C and by a READC of row 15
      - the 22-cycle latency (eager drain, design review DR-10)
@@ -300,7 +301,8 @@ table, and a name that is not in it, or that builds a test of another name, fail
    * - csr_reset, csr_access, csr_fflags, csr_order
      - register values after reset, access to every register and read-only field, sticky flags,
        and CSR ops behind older work
-     - registers, CSR issue order
+     - registers, CSR issue order, and in csr_reset the first CSRR after a reset under traffic
+       taken in the first cycle after it
    * - csr_status
      - STATUS read alone, behind an MMA, with one op and with seven ops behind it, with the
        queue full and two more offered, four reads in a row, one op offered so that it is taken
@@ -369,9 +371,10 @@ table, and a name that is not in it, or that builds a test of another name, fail
        INT8 chain on C1 and an INT4 op on C2, C1 read, C2 stored and FFLAGS read
      - CSRs at their reset values, no trap or flag from the cut drain or from dropped responses,
        ``i_mem_idle`` honoured, a correct next drain (DR-13)
-   * - reset_sweep, reset_sweep_1
+   * - reset_sweep, reset_sweep_1, reset_sweep_long
      - a fixed program cut by a reset at every cycle from its first offer to four cycles past its
-       end, with resets of 2 to 4 cycles (reset_sweep) or of one cycle (reset_sweep_1). The
+       end, with resets of 2 to 4 cycles (reset_sweep), of one cycle (reset_sweep_1) or of 5 and
+       16 cycles in turn (reset_sweep_long). The
        program writes and reads CFG, runs an E4M3 MMA on a C of 2^24 and signalling NaNs, reads
        C0, stores an input tile, loads a tile with a faulted row and a slow row, and reads FFLAGS
        and the MMA's C. The LSU draws ready in reset, every second round holds the
@@ -395,6 +398,34 @@ table, and a name that is not in it, or that builds a test of another name, fail
        register at its reset value, no trap or flag from the cut MMA, the first READC behind the
        new MMA at its t+22, and C0 of the new MMA against the model, which must know every word
        of it
+   * - reset_cut_int8, reset_cut_int4, reset_cut_e4m3, reset_cut_e5m2
+     - the cut of reset_mma in one format, once for every first reset cycle from the MMA's issue
+       cycle t to t+22 (23 rounds). The reset lasts 1, 2, 3, 5 or 16 cycles, and the first op
+       after it is a LOAD, a CSRW of CFG, a ZERO or a CSRR of FFLAGS, both in turn, shifted by
+       the format so that the four tests give every offset four lengths. A ZERO offered first
+       clears C0, the tile of the cut MMA, and a STORE and a READC of C0 follow it. From t+17
+       the chained MMA has issued as well, so the reset also cuts it in the array
+     - the checks of reset_mma at every cycle of the 22-cycle latency in every format. A reset in
+       the issue cycle leaves the MMA unreported, and the chained MMA issues at exactly t+16 when
+       the reset comes after that cycle and never otherwise
+   * - reset_mem
+     - three overlapping LOADs, one with a faulted row, and two STOREs behind them, under request
+       ready in 40% of cycles (bursts of up to 6) and latencies of 4 to 40 cycles, cut by a reset
+       at about 40 points spread over the traffic, one a round. The first reset meets the first
+       offer, and the seed places the others. Resets last 1, 2, 3, 5 or 16 cycles in turn. The LSU
+       answers as drawn, holds every response from the first offer to the first cycle after the
+       reset (so that all 32 tags are outstanding), or holds them from the first reset cycle to
+       8 cycles after the reset, also in turn. The program after the reset starts as in
+       reset_sweep, then loads the three cut tiles from new data and stores them and C0. When it
+       starts with a ZERO of C1, the tile of a cut LOAD, the STORE of C1 behind the ZERO reads
+       the tile while old responses of that LOAD still arrive. Two seeds
+     - no request before ``i_mem_idle`` is seen after reset, no old response taken (no report
+       from one, and the stored tiles match the model, which must know every stored row), the
+       first op taken in the first cycle after reset, every register at its reset value and no
+       trap after reset. The test fails unless its rounds hit a request held across the reset
+       edge, all tags outstanding, a LOAD and a STORE partly sent, a fault freeze, responses in
+       reset and in the first cycle after it, ``i_mem_idle`` both high and low in that cycle,
+       old responses of C1 behind a ZERO of C1, every reset length and every first op
    * - flush_chain_int8, flush_chain_e4m3
      - two MMAs on C0 offered back to back, run once without a flush and then once for each
        flush cycle from the first offer to four cycles past the second issue, with C0 read back
@@ -673,6 +704,20 @@ flush bounds moved into ``crand_test``.
 
 The power-on cycle is exempt from the check that report outputs are low in reset, because no
 state exists before the first reset. Every later reset is checked from its first cycle.
+
+The block has one clock and one reset, so every reset test resets the whole block. The interface
+document gives no shortest reset, and we use resets of 1, 2, 3, 4, 5, 6 and 16 cycles. reset_mid
+and csr_reset offer their first op in the last reset cycle, reset_beat0 and reset_beat1 in the
+first cycle after it, and all four require the op to be taken in the first cycle after the reset.
+They used to pass it in any later cycle, and crand_reset still does, because its drawn gaps and
+flushes can delay the offer.
+
+The reset tests added after the last ``.ci/run`` (reset_sweep_long, the four reset_cut tests and
+reset_mem at seeds 116 and 117) were run with the tests their change could affect, the 12
+earlier reset runs (reset_mid, reset_beat0, reset_beat1, reset_sweep, reset_sweep_1, the four
+reset_mma runs, csr_reset and both crand_reset runs), in one build without coverage. All 19
+passed. No other test was run on this tree, and the new tests were not run in
+``make coverage``, so the figures above do not count them.
 
 Line and branch coverage
 ------------------------

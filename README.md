@@ -339,8 +339,9 @@ The block has these open items. No test in the suite fails, and the known-issues
   is in the RTL or the constraints.
 - .ci/run took 33 min 48 s in its last run, past the half hour, while four layout and synthesis
   runs shared the machine. The run before, on a quieter machine, took 24 min 26 s.
-- The new reset tests of an MMA cut by reset use two-cycle resets only, and no mutant run shows
-  that their checks catch a fault.
+- No mutant run shows that the checks of the reset tests catch a fault. The reset tests added
+  after the last `.ci/run` (reset_sweep_long, reset_cut_* and reset_mem) were run only with the
+  other reset tests, not in a `make coverage`, so they add nothing to the figures above.
 - The flow times both corners with one set of constraints, so the port clock carries the
   slow-corner mean insertion delay, and the minimum output delay is raised by the gap to the
   fast-corner mean (108 ps in mxu_ldst). Input hold at the fast corner and output hold at the slow
