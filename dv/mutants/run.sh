@@ -42,14 +42,16 @@ tar -C . --exclude=./build --exclude=./.git -cf - . | tar -C "$out/gold" -xf -
 while IFS=$'\t' read -r id file line old new test; do
   mkdir -p "$out/$id"
   cp -a "$out/gold" "$out/$id/tree"
-  # Replace the line whose trimmed text is the old text, the nearest one to the drawn
-  # line if there are several, and keep its indentation.
+  # Replace the line whose trimmed text is the old text, with runs of blanks taken as one
+  # (Verible aligns assignments), the nearest one to the drawn line if there are several,
+  # and keep its indentation.
   applied=$(perl -e '
       my ($path, $line, $old, $new) = @ARGV;
       open(my $in, "<", $path) or exit 0;
       my @lines = <$in>;
       close($in);
-      my @hits = grep { (my $text = $lines[$_]) =~ s/^\s+|\s+$//g; $text eq $old } 0 .. $#lines;
+      (my $want = $old) =~ s/\s+/ /g;
+      my @hits = grep { (my $text = $lines[$_]) =~ s/^\s+|\s+$//g; $text =~ s/\s+/ /g; $text eq $want } 0 .. $#lines;
       exit 0 unless @hits;
       my ($best) = sort { abs($a + 1 - $line) <=> abs($b + 1 - $line) } @hits;
       $lines[$best] =~ s/^([ \t]*).*?([ \t]*\n?)$/$1$new$2/s;
