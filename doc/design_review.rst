@@ -16,8 +16,9 @@ of the full-size array in ``make arr_full`` then showed the CFG gating enable mi
 and that row is in the last table. The last column names the test or run that covers each row. A
 test on the known-issues list beside the test list runs but does not yet pass. A row covered by
 ``make pnr`` stays open until the units that it names pass that run, and the Layout section of the
-README gives the state of each unit and the figures of ``make arr_full``. ``make gl`` has not run
-since the operand registers moved, so DR-20 is covered by its tests and proofs only.
+README gives the state of each unit and the figures of ``make arr_full``. The last layout there
+ran the script of ``make pnr`` unit by unit and did not complete, so the rows that name it say which
+units it covered. ``make gl`` passed on this tree from unknown state and covers its part of DR-20.
 
 First review
 ------------
@@ -208,9 +209,11 @@ Drain and port-timing review
      - Every port delay is given against a virtual port clock with a source latency, the 100 ps
        budget before clock tree synthesis and the unit's own measured mean insertion delay after
        it, set by a post-CTS hook before the repair. No delay refers to a pin inside a unit.
-     - the complete ``make pnr`` of the README's Layout section, where mxu_ldst passes at both
-       corners with no hold buffer and shows its worst input and output paths with their port
-       clock latency
+     - the complete ``make pnr`` of the tree before the operand registers moved (the mxu_ldst_4
+       row of the README's Layout section), where mxu_ldst passes at both corners with no hold
+       buffer and shows its worst input and output paths with their port clock latency. The last
+       layout paused mxu_ldst_4 in global routing, and its other units (mxu_seq_4, mxu_csr_4,
+       mxu_unpk_4 and the leaves) pass with the measured latency.
    * - DR-15
      - Track budget. The first count of the fix took M9 as a routing layer. The stock ASAP7 flow
        routes M2 to M7 at 75% of the tracks, so the 650 drain wires of a column at each edge had
@@ -300,7 +303,8 @@ Operand path
      - For a unit without registers the hook keeps the port clock budget of the block
        constraints and reports that it did. The layout report names the latency used for each
        unit.
-     - ``make pnr`` with every unit, mxu_unpk_4 included
+     - the last layout of the README's Layout section, where mxu_unpk_4 passes with the 100 ps
+       budget as its port latency and the report marks it as the budget
 
 Full-size array
 ---------------

@@ -580,9 +580,9 @@ We ran the six num runs of the test list at their listed seeds, each passing, an
 
 No run found a difference between the model and the specification, or between the unit and
 either. The known-issues list therefore gains no entry. We did not run the rest of the test
-list, ``make test``, ``make coverage`` or ``make ci``, apart from smoke_int8, fp_vectors and
-fp_random on the build with the num tests, which passed. The cover points and the line figures
-of the Results section do not include the num runs.
+list, ``make test``, ``make coverage`` or ``make ci`` at first, apart from smoke_int8, fp_vectors
+and fp_random on the build with the num tests, which passed. All num runs then passed in the last
+``.ci/run``, whose figures in the Results section include them.
 
 Hazard tests
 ~~~~~~~~~~~~
@@ -676,8 +676,8 @@ input tile between two MMAs moved the second MMA to t+32, and a STORE of a C til
 No op issued between the done report of a faulted op and the flush after the trap, so the last
 rule above never met a case in a run. At the start of every hazard test the monitor applies that
 rule to 18 fixed pairs of ops and fails unless it rejects exactly the 10 pairs that break it. No
-rule was shown to fail on a planted fault in the unit. We did not run the coverage build, and the
-older tests do not run the rule monitor.
+rule was shown to fail on a planted fault in the unit. The hazard runs then passed in the last
+``.ci/run``, whose figures include them. The older tests do not run the rule monitor.
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
@@ -864,10 +864,10 @@ Results
 -------
 
 The last ``.ci/run`` (``make ci``, in which ``make coverage`` runs the tests) ran the 9 unit
-testbenches and the 54 top-level runs of the test list at their listed seeds, built with line and
-user coverage, eight at a time. Every run passed, and the known-issues list is empty.
-``dv/scripts/cover_points.py`` read the 54 top-level data files and found 194 bins, of which 192
-were hit and 2 are waived (E4M3 has no infinity). The figures below come from that run.
+testbenches in 11 runs and the 102 top-level runs of the test list at their listed seeds, built
+with line and user coverage, eight at a time. Every run passed, and the known-issues list is
+empty. ``dv/scripts/cover_points.py`` read the 102 top-level data files and found 194 bins, of
+which 192 were hit and 2 are waived (E4M3 has no infinity). The figures below come from that run.
 
 .. list-table::
    :header-rows: 1
@@ -894,8 +894,8 @@ last read it, and it must complete before the next MMA on that tile, so two buff
 near half busy.
 
 The figures above come from ``make coverage`` in the last ``.ci/run``, after the operand
-registers moved into ``mxu_arr``, in which all 85 runs passed, the four reset_mma runs and the
-cycle comparison of fp_gating among them. At their listed seeds, crand_fault_flush,
+registers moved into ``mxu_arr`` and the row copies of the gating enable were added, in which
+all 113 runs passed, the four reset_mma runs and the cycle comparison of fp_gating among them. At their listed seeds, crand_fault_flush,
 crand_reset and crand_status draw the same configurations and ops as before their fault and
 flush bounds moved into ``crand_test``.
 
@@ -904,8 +904,7 @@ after that run to cover DR-01, DR-03 and DR-05 of the design review, whose earli
 the failing case only by chance or checked no outcome. We ran them with the test script at their
 listed seeds, and all passed, as did ``tb_arr_2`` and the tests that the review table names for
 the rows that they share. review_mem_pass gives a streamed array busy of 56.1% at its fixed LSU
-latency. They have not run in ``make coverage`` or ``.ci/run``, so the figures above do not
-include them.
+latency. They then passed in the last ``.ci/run``, and the figures above include them.
 
 The power-on cycle is exempt from the check that report outputs are low in reset, because no
 state exists before the first reset. Every later reset is checked from its first cycle.
@@ -917,12 +916,9 @@ first cycle after it, and all four require the op to be taken in the first cycle
 They used to pass it in any later cycle, and crand_reset still does, because its drawn gaps and
 flushes can delay the offer.
 
-The reset tests added after the last ``.ci/run`` (reset_sweep_long, the four reset_cut tests and
-reset_mem at seeds 116 and 117) were run with the tests their change could affect, the 12
-earlier reset runs (reset_mid, reset_beat0, reset_beat1, reset_sweep, reset_sweep_1, the four
-reset_mma runs, csr_reset and both crand_reset runs), in one build without coverage. All 19
-passed. No other test was run on this tree, and the new tests were not run in
-``make coverage``, so the figures above do not count them.
+The reset tests reset_sweep_long, the four reset_cut tests and reset_mem at seeds 116 and 117 were
+first run with the 12 earlier reset runs in one build without coverage, and all 19 passed. They
+then passed in the last ``.ci/run``, and the figures above count them.
 
 Line and branch coverage
 ------------------------
@@ -967,7 +963,7 @@ point for the case where no item matches. Expression and toggle coverage are not
      - Measured in the last ``.ci/run``
    * - lines of ``rtl/``
      - at least 90%
-     - 100.0% (1,023 of 1,023) after the two exclusions
+     - 100.0% (1,034 of 1,034) after the two exclusions
    * - branches of ``rtl/``
      - at least 90%
      - 100.0% (352 of 352) after the two exclusions
@@ -1464,11 +1460,11 @@ of the flop models, which a zero-delay run does not use. Icarus cannot parse the
    * - Figure
      - Measured by ``make gl``
    * - cells of the 4x4 netlist
-     - 227,528, with 32 RAM black boxes
+     - 235,015, with 32 RAM black boxes
    * - synthesis time
-     - 1,272 s while ``.ci/run`` used the other cores
+     - 1,391 s while ``.ci/run`` and a layout used the other cores
    * - Icarus compile and run
-     - 30 s and 27 s
+     - 36 s and 36 s
    * - result
      - RESULT: PASS, every op done and the unit idle 67 cycles after reset
 

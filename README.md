@@ -96,23 +96,25 @@ Targets are the specification's. The test figures come from the runs of the last
 | back-to-back MMAs on different C tiles, drains reusing the drain registers | every 16 cycles | 16 cycles in every format | `make coverage`, drain_reuse |
 | tile load bandwidth, LSU latency uniform 4 to 30 cycles | at least 60 B/cycle | 62.4 B/cycle | `make coverage`, load_bw |
 | double-buffered load and compute loop | none (figure only) | 50.4% array busy, 32.2 B/cycle | `make coverage`, dbuf_stream |
-| tests | all pass | 85 of 85 (9 unit testbenches, with tb_arr and tb_res also at 2x2, and 74 top-level runs) | `make coverage` |
-| lines of rtl/ with a coverage point | at least 90% | 100.0% (1,032 of 1,032) with the two listed exclusions | `make coverage` |
+| tests | all pass | 113 of 113 (9 unit testbenches in 11 runs, with tb_arr and tb_res also at 2x2, and 102 top-level runs) | `make coverage` |
+| lines of rtl/ with a coverage point | at least 90% | 100.0% (1,034 of 1,034) with the two listed exclusions | `make coverage` |
 | branches of rtl/ | at least 90% | 100.0% (352 of 352) with the two listed exclusions | `make coverage` |
 | cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` |
 | proof tasks and harness simulations | all pass | 26 of 26 (24 tasks, 2 harness simulations) | `make formal` |
-| mutants | every row killed, at most two waived | 31 killed and 1 waived (m28, proved equivalent) of the 32 rows then in the table, and m35 to m38 killed in a run of their own | `make mutants`, and dv/mutants/run.sh for m35 to m38 |
-| .ci/run wall time | about 30 minutes | 33 min 48 s, beside four layout and synthesis runs at lower priority | `.ci/run` |
+| mutants | every row killed, at most two waived | 35 killed and 1 waived (m28, proved equivalent) of 36 rows | `make mutants` |
+| .ci/run wall time | about 30 minutes | 44 min 44 s, beside the detailed routing of mxu_res_4 and a gate-level synthesis | `.ci/run` |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` |
 | cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops) | `make synth` |
-| 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset, on the RTL before the operand registers moved (not run on this tree) | `make gl` |
-| cells, 4x4 netlist | none | 227,528 (32 RAM black boxes), RTL before the move | `make gl` |
+| 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` |
+| cells, 4x4 netlist | none | 235,015 (32 RAM black boxes) | `make gl` |
 
-That .ci/run, on a clean clone with an empty HOME, printed 147 passed, 0 failed. It ran on 8
-cores beside the full-size mxu_arr layout, two 4x4 unit layouts and a synthesis run, all at a
-lower scheduling priority, and it took 33 min 48 s, past the half hour. Its longest step was the
-full-size top-level build with coverage (1,703 s, against 1,027 s in the run before on a quieter
-machine). The checker loops of tb_arr and the row and column loops of tb_res are kept rolled,
+That .ci/run, on a clean clone with an empty HOME, printed 179 passed, 0 failed. Its Python
+refused pip installs (an externally managed system Python), so the script put numpy and ml-dtypes
+in a virtual environment under build/. It ran on 8 cores beside the detailed routing of mxu_res_4
+(three threads), a gate-level synthesis and the test builds of other work, with at most two
+top-level testbench builds at once, and it took 44 min 44 s, past the half hour. Its longest step
+was the full-size top-level build with coverage (2,233 s, against 1,027 s on a quiet machine two
+runs before). The checker loops of tb_arr and the row and column loops of tb_res are kept rolled,
 because unrolled they made one C++ function that took 16 of the 17 minutes of the tb_arr build in
 an earlier run.
 
@@ -120,13 +122,14 @@ an earlier run.
 their own runs and stand in the block run as timing models. Its first run on the drain design
 missed by 97.0 ps on the lane valid of mxu_res, one gate that drove all 128 lanes from the drain
 flop of mxu_seq. mxu_res now takes the drain a cycle early into one copy of the lane controls per
-row pair. The figures above are from the run of this tree, after the operand registers moved
-(1,320 s on three jobs). The worst path of the block is still `i_mem_req_ready` into the tag table
+row pair. The figures above are from the run after the operand registers moved (1,320 s on three
+jobs), on the tree before the per-row copies of the gating enable, and `make synth` has not run
+since those 16 flops were added. The worst path of the block is still `i_mem_req_ready` into the tag table
 of mxu_ldst. Without wires, the t+1 path into the operand registers has +1,457.3 ps, from the op
 register of mxu_trf through the decode of mxu_unpk to an A register of mxu_arr. The dbuf_stream figure is bounded by the port,
 because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1 KiB in 16 cycles.
 
-`make coverage` runs 9 unit testbenches (tb_arr and tb_res at full size and at 2x2) and 74 top-level
+`make coverage` runs 9 unit testbenches (tb_arr and tb_res at full size and at 2x2) and 102 top-level
 runs at fixed seeds from random initial
 state. Thirteen of the top-level runs are constrained-random tests (crand_*), which draw micro-ops,
 tile images and the behaviour of the core and LSU models from classes with constraints. Verilator
@@ -175,12 +178,18 @@ control lines (the idle value of the op register and the reset of the step-contr
 m37 and m38 on the A and B operand registers. The rows were committed first and then run alone
 with `PARALLEL=2 MUTANT_SIZE=4 bash dv/mutants/run.sh build/mut m35 m36 m37 m38`. All four were
 killed in tb_arr (216 s), and with the RTL assertions switched off the bench's own checks kill
-m36 to m38 as well. The other rows were not rerun after this change to the scripts.
+m36 to m38 as well. The whole table then ran in the `make mutants` of the last .ci/run, with 35
+rows killed and m28 waived. The per-row copies of the gating enable, added after the draw,
+realigned the line of m36 (Verible aligns the assignments of a block), so the script takes runs
+of blanks as one when it looks for the line of a row.
 
 `make gl` synthesizes the 4x4 top flat for ASAP7 with the RAM wrapper kept as a black box, and runs
 the netlist in Icarus Verilog with the platform's cell models and the behavioural RAM, from unknown
-state. It was not run after the operand registers moved. Its last synthesis, of the RTL before
-the move, took 1,549 s, and the Icarus compile and run took 34 s and 34 s.
+state. On this tree the synthesis took 1,391 s (235,015 cells, 29,153.7 um2), and the Icarus
+compile and run took 36 s and 36 s. The netlist left reset with every control output known, its
+LOAD, INT8 MMA and STORE matched the vectors, and it was idle 67 cycles after reset. The same run
+on the tree of the layout below (before the per-row copies of the gating enable) also passed, with
+227,279 cells in 1,493 s.
 `make gl GL_STEPS=rtl` runs the same testbench on the RTL in Verilator.
 
 `make model` checks the two Murphi models of the memory-port protocol.
@@ -335,12 +344,11 @@ in three attempts. It is a miss, with the placement figures above as its best.
 
 The block has these open items. No test in the suite fails, and the known-issues test list is empty.
 
-- `make pnr` does not pass for every unit, so the block is not released and the ID register's
-  release field reads 0x01. With the operand registers in mxu_arr, mxu_arr_4 closes timing after
-  global routing (+105.1 ps WC setup, +5.8 ps BC hold), but the detailed routing of mxu_arr_4 and
-  mxu_res_4 grows past the machine's memory in its first pass, for a cause not yet found (see
-  Layout). mxu_trf_4 has no routed figure with the decode-cycle budget, and no complete `make pnr`
-  or `make gl` ran on this tree.
+- No complete `make pnr` has passed, so the block is not released and the ID register's release
+  field reads 0x01. The last layout (Layout) passed mxu_pe, mxu_res_lane, mxu_unpk_4, mxu_seq_4
+  and mxu_csr_4. PNR_OPEN The memory of the detailed routing of mxu_arr_4 and mxu_res_4 is
+  explained in Layout: it grows with the die through the first quarter of the first pass and then
+  rises slowly, and the two parents cannot route beside each other on this machine.
 - The full-size layout of mxu_arr (`make arr_full`) has figures only from placement. Its clock
   tree repair did not end, and its global route still had overflow when it was stopped, so the
   specification's t+1 and t+2 budgets use placement parasitics and leave out clock skew.
@@ -350,26 +358,31 @@ The block has these open items. No test in the suite fails, and the known-issues
   per row of PEs beside the step-control copies, so one flop drives the 16 cells of its row. A
   CSRW of CFG reaches the cells a cycle later than before, in the second cycle after its issue,
   which is still before the first step of any op behind it, and gating never changes a result.
-  On this change we ran `make lint`, `make elab`, tb_arr and tb_arr_2, the 20 array tasks of
-  `make formal` with both harness simulations, the mutant rows m32 and m34 on mxu_arr, and 14
-  top-level runs at their listed seeds (smoke_int8, latency_22, fp_gating, int_corners and ten
-  CSR, reset and random tests), and all passed. The full test list, `make coverage` and `.ci/run` were
-  not run, so the test and coverage figures above are still those of the tree before. `make
-  arr_full`, `make synth`, `make pnr` and `make gl` were not rerun either, so the full-size
-  layout has no figure for the new enable path, and the figures in Layout are those of the
-  single net.
-- .ci/run took 33 min 48 s in its last run, past the half hour, while four layout and synthesis
-  runs shared the machine. The run before, on a quieter machine, took 24 min 26 s.
-- No mutant run shows that the checks of the reset tests catch a fault. The reset tests added
-  after the last `.ci/run` (reset_sweep_long, reset_cut_* and reset_mem) were run only with the
-  other reset tests, not in a `make coverage`, so they add nothing to the figures above.
+  The last .ci/run and `make gl` ran with the copies and passed. `make arr_full`, `make synth`
+  and the layout of mxu_arr_4 were not rerun with them, so the full-size layout has no figure for
+  the new enable path, and the figures in Layout are those of the single net.
+- .ci/run took 44 min 44 s in its last run, past the half hour, beside the detailed routing of
+  mxu_res_4 and a gate-level synthesis. Two runs before, on a quieter machine and with 85 tests
+  against 113, it took 24 min 26 s.
+- No mutant run shows that the checks of the reset tests catch a fault. In reset_mem a STORE was
+  cut halfway through its rows in only 3 and 1 rounds (seeds 116 and 117), and crand_reset still
+  accepts the first op after a reset in any later cycle, because its random gaps and flushes can
+  delay the offer.
+- The reference model applies ops in issue order, so it agrees with the unit whichever order a
+  faulted op's replay and the ops behind it take. Only the rule monitor of the hazard tests checks
+  that order, and no run issued an op in that window, so the rule met no case. The ready rule of
+  the queue is checked only there and in meet_queue_full, and the limit of four memory contexts
+  only there.
+- No top-level test can see whether gating gates a clock. Results and cycles are compared with
+  gating off and on, and only tb_arr and a cover task of `make formal` show that cells were gated.
 - The flow times both corners with one set of constraints, so the port clock carries the
   slow-corner mean insertion delay, and the minimum output delay is raised by the gap to the
   fast-corner mean (108 ps in mxu_ldst). Input hold at the fast corner and output hold at the slow
   corner are then lenient by that gap. A latency per corner needs a constraint mode per corner,
   which the stock flow does not set up.
-- The formal and mutant targets have wall-clock limits (900 s a proof task, 480 s a mutant run),
-  so on a machine busy with other jobs they can fail a run that passes alone.
+- The formal and mutant targets have wall-clock limits (1,200 s a proof task, 480 s a mutant
+  run), so on a machine busy with other jobs they can fail a run that passes alone. In the last
+  .ci/run the slowest proof task (drain0) took 988 s.
 - STATUS read through a CSRR always shows busy set and freeze clear, because a CSRR waits for every
   older op and is in flight itself (Registers in the interface document). Only its queue count
   carries information, and there is no other way to read the register.
@@ -407,10 +420,10 @@ The block has these open items. No test in the suite fails, and the known-issues
   and have no mutant either.
 - The synthesis flop mapping overstates sequential area, and the macro pin polarities of the
   fakeregfile wrapper are assumed from the Liberty file, which has no function.
-- The FP vectors and the reference model share no code. The generator decodes FP8 with ml-dtypes,
-  sums the products in Python fractions and rounds with its own code, while the model decodes the
-  bit fields itself and sums in wide integers. Both follow the Arithmetic section of the interface
-  document, so a misreading of that section (special values, flags, the canonical NaN) would be in
-  both and would not show when they are compared.
+- The FP vectors and the reference model share no code. gen_cases.py decodes FP8 with ml-dtypes,
+  gen_num_cases.py decodes the bit fields itself without it, both sum in Python fractions and
+  round with their own code, and the model sums in wide integers. All three follow the Arithmetic
+  section of the interface document, so a misreading of that section (special values, flags, the
+  canonical NaN) would be in all of them and would not show when they are compared.
 - The Murphi models leave out the C tiles, drains, chains, READC, ZERO, CSR ops and request
   backpressure.
