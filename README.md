@@ -246,34 +246,47 @@ an unparsed line or any missed criterion. The cell count and area leave out fill
 the port latency is the slow-corner mean insertion delay set after clock tree synthesis (measured)
 or the 100 ps budget (budget), and slacks are in ps.
 
-No complete `make pnr` ran on this tree. The table gives each unit's last passed run. mxu_unpk_4
-was laid out with this tree's RTL and constraints, and mxu_pe and mxu_res_lane from a tree whose
-sources and layout scripts for the two leaves are the same as here. mxu_ldst_4, mxu_seq_4 and mxu_csr_4 are
-from the complete `make pnr` of the tree before the operand registers moved, whose RTL and
-constraints for these three units are unchanged. mxu_trf_4, mxu_arr_4 and mxu_res_4 have no
-passed run on this tree.
+The last layout ran the script of `make pnr` (syn/pnr/run.sh) on the tree before the per-row
+copies of the gating enable, which change mxu_arr alone, so every other unit below has this
+tree's sources. It ran in three calls of the script into one output folder, so that more units
+could run at once: mxu_pe, mxu_res_lane, mxu_trf, mxu_arr and mxu_res at PNR_JOBS=3 and
+MXU_CORES=3, then mxu_unpk, mxu_seq and mxu_csr at MXU_CORES=2, then mxu_ldst at MXU_CORES=3. The
+first call's launch loop was stopped once it had started mxu_res_4, so that it would not lay out
+the units of the other two calls again, and syn/pnr/report.py then ran on the folder. `make gl`
+ran on its own and passed (Measured results). The run is not a complete `make pnr`:
+
+- mxu_res_4 routed with every other layout paused (SIGSTOP, their memory kept) for the whole of
+  its detailed routing, so that nothing ran beside it. Its first pass ended with 4,906 violations
+  at a peak of 9.9 GB, and its detailed routing was in its second pass when this tree was closed.
+- mxu_arr_4 was paused in its pin access when mxu_res_4 began to route, and it had not resumed
+  when this tree was closed.
+- mxu_trf_4 (in the first pass of detailed routing) and mxu_ldst_4 (in global routing) were paused
+  to give the cores and the memory to mxu_res_4 and mxu_arr_4, and they have no figure from this
+  run. The mxu_ldst_4 row is from the complete `make pnr` of the tree before the operand registers
+  moved, whose mxu_ldst sources and constraints are the same as here.
 
 | unit | cells | macros | area (um2) | port latency | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | no delay | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | mxu_pe | 7,101 | 0 | 866.7 | 216.4 measured | +603.5 | +105.8 | +1254.8 | +39.2 | 0 | 0 | 0 | pass |
 | mxu_res_lane | 6,995 | 0 | 858.8 | 138.7 measured | +277.1 | +81.9 | +1110.5 | +50.3 | 0 | 0 | 0 | pass |
 | mxu_unpk_4 | 6,709 | 0 | 650.2 | 100.0 budget | +197.0 | +117.2 | +672.0 | +67.6 | 0 | 0 | 0 | pass |
+| mxu_seq_4 | 9,402 | 0 | 1,420.4 | 200.8 measured | +336.8 | +84.6 | +426.5 | +34.4 | 0 | 0 | 0 | pass |
+| mxu_csr_4 | 304 | 0 | 40.0 | 85.8 measured | +1469.5 | +54.9 | +1581.9 | +49.4 | 0 | 0 | 0 | pass |
+| mxu_res_4 | - | 8 | - | - | - | - | - | - | - | - | - | no figure (detailed routing in its second pass at the close) |
+| mxu_arr_4 | - | 16 | - | 605.1 measured (run before) | - | - | - | - | - | - | - | no figure (paused in pin access at the close) |
+| mxu_trf_4 | - | 32 | - | - | - | - | - | - | - | - | - | no figure (paused in its first detailed-routing pass) |
 | mxu_ldst_4 | 30,595 | 0 | 4,246.0 | 296.7 measured | +391.0 | +82.4 | +641.7 | +0.5 | 0 | 0 | 0 | pass (earlier tree) |
-| mxu_seq_4 | 9,402 | 0 | 1,420.4 | 200.8 measured | +336.8 | +84.6 | +426.5 | +34.4 | 0 | 0 | 0 | pass (earlier tree) |
-| mxu_csr_4 | 306 | 0 | 38.3 | 86.1 measured | +1505.4 | +76.0 | +1596.2 | +52.2 | 0 | 0 | 0 | pass (earlier tree) |
-| mxu_trf_4 | - | 32 | - | - | - | - | - | - | - | - | - | no figure (detailed routing in its third pass at the close) |
-| mxu_arr_4 | - | 16 | - | 605.1 measured | - | - | - | - | - | - | - | miss: detailed routing stopped at 20% of its first pass, 7.8 GB |
-| mxu_res_4 | - | 8 | - | - | - | - | - | - | - | - | - | no figure |
 
 - The mxu_pe abstract is 51.05 um square and blocks M1 to M4 only. The mxu_res_lane abstract is
   51.5 um square.
 - mxu_unpk_4 has no register, so its port clock keeps the 100 ps budget. Its decode takes 853 ps
   of the 1,050 ps that the budget gives it.
-- mxu_trf_4 with the decode-cycle budget: its global route had no overflow, and after its repair +6.7 ps
-  WC setup and +19.0 ps WC hold. The first run with these budgets, at 450 ps for the unit, missed
-  by 23.5 ps on the RAM-to-slice path (218 ps RAM, 228 ps rotation and buffer, RAM clock 28 ps
-  after the mean), and the budget became 500 ps. Its detailed routing was in its third pass when
-  this tree was closed, so it has no routed figure here.
+- mxu_trf_4 with the decode-cycle budget: in the run before, its global route had no overflow,
+  and after its repair +6.7 ps WC setup and +19.0 ps WC hold. The first run with these budgets,
+  at 450 ps for the unit, missed by 23.5 ps on the RAM-to-slice path (218 ps RAM, 228 ps rotation
+  and buffer, RAM clock 28 ps after the mean), and the budget became 500 ps. Its detailed routing
+  is slow (32 minutes for the first pass and 36 for the second, with 5,485 and 824 violations
+  after them, in the run before), and neither run reached its end.
 - mxu_arr_4 with the operand registers moved in: the first run stopped in global routing on
   "no access point" for the i_b pins of the cells in columns 1 and 2, because the grid placed them
   off the M3 track pitch (the grid now steps by 0.108 um across and 2.16 um up). In the second,
@@ -281,32 +294,38 @@ passed run on this tree.
   +105.1 ps WC setup, +78.2 ps WC hold, +216.8 ps BC setup and +5.8 ps BC hold
   (syn/pnr/arr_report.tcl on its global route). The B broadcast, which missed by 48.0 ps before,
   has +644.8 ps (register to g_row[3].g_col[0], 135 um, 294.7 ps of wire), and the part of t+1 in
-  the unit (port to register) +609.7 ps. Its detailed routing grew to 7.8 GB by 20% of the first
-  pass, at about 0.75 GB a minute, and was stopped before it ran the machine out of memory, so it
-  has no routed figure. That is two attempts, and mxu_arr_4 is listed as a miss with the figures
-  above as its best.
-- mxu_res_4 now places its lanes in rows at two edges with a band for the C tiles (242 x 157 um
-  against 245 x 245 um), and its global routing had no overflow. Its
-  detailed routing was run only as a probe to 10% of the first pass (below). Its global route had
-  +403.1 ps WC setup and +1.0 ps WC hold after repair.
+  the unit (port to register) +609.7 ps. Its detailed routing was stopped at 20% of the first
+  pass at 7.8 GB, for fear of the memory (below).
+- mxu_res_4 places its lanes in rows at two edges with a band for the C tiles (242 x 157 um
+  against 245 x 245 um before).
 
-Detailed routing memory. The router's memory grows through its first pass in the two units that
-place leaf abstracts, faster than in any other unit, and it was measured on this tree as follows
-(first pass, memory at 10% and 20%):
+Detailed routing memory. The router cuts the die into clips of 7 x 7 global-routing cells (4 um
+square) and routes them in four checkerboard groups. A clip that has been routed keeps its working
+data until its batch of clips, up to a whole group, is written back. The memory therefore climbs
+through the first group, the first quarter of the first pass, at the rate at which clips finish,
+and after it rises only slowly as routes are written back. The log of every unit shows this. The
+figure after the first group is about the design plus the clips of a group times the memory of
+one clip, and the peak, in a later pass, is a third to nine tenths above it:
 
-| unit | die (um) | V1 shapes | 10% | 20% |
-|---|---|---|---|---|
-| mxu_trf_4 (RAM macros) | 105 x 105 | 0.41 M | 1.5 GB | 3.2 GB (4.4 GB at 80%) |
-| mxu_res_4, lanes placed by the macro placer | 245 x 245 | 3.56 M | 4.4 GB | growing 0.8 GB a minute, stopped at 7 GB |
-| mxu_res_4, lanes in edge rows | 242 x 157 | 1.23 M | 3.3 GB | stopped after 10% |
-| mxu_arr_4 | 256 x 264 | 0.96 M | 4.3 GB | 7.8 GB |
+| unit | clips | first group | memory a clip | memory after the first group | peak |
+|---|---|---|---|---|---|
+| mxu_unpk_4 | 121 | 36 | 14 MB | 1.0 GB | 1.9 GB |
+| mxu_pe | 169 | 49 | 29 MB | 2.0 GB | 3.0 GB |
+| mxu_res_lane | 169 | 49 | 30 MB | 2.0 GB | 3.1 GB |
+| mxu_seq_4 | 225 | 64 | 31 MB | 2.6 GB | 3.7 GB |
+| mxu_trf_4 (run before) | 729 | 196 | 15 MB | 3.6 GB | 5.3 GB in the second pass |
+| mxu_res_4 | 2,440 | 620 | 10 MB | 7.4 GB | 9.9 GB in the first pass |
+| mxu_arr_4 (run before) | 4,355 | 1,122 | 8 MB (to 20%) | about 9.7 GB by the same rate | not reached |
 
-The V1 vias of the M1 and M2 supply rails were the first suspect, because the macro placer left
-mxu_res_4 with rows of standard cells mostly empty. The edge-row floorplan cut them by 65% and the
-memory at 10% by only 26%, and mxu_arr_4 grows as fast with a quarter of the vias, so the rails
-are not the cause. The cause was not found. What the two units share is routing into the M3 pins
-of leaf abstracts whose M1 to M4 obstruction covers the whole leaf, and the M4 to M5 supply vias
-of the leaf grid, and neither was tested.
+A clip of the two parents takes less memory than a clip of the flat units, so neither the supply
+rails nor the pins and full-area obstructions of the leaf abstracts inflate it. What makes their
+memory large is their die: 2,400 and 4,400 clips against 120 to 730, so 620 and 1,100 clips in
+the first group. The earlier runs of both were stopped inside that first quarter, where the
+memory rises at about 0.75 GB a minute, and the rise was taken for growth without a bound. The
+fix is in the floorplan: the edge-row floorplan of mxu_res_4 gave it 2,440 clips, against about
+3,800 by the die of the lanes placed by the macro placer (245 x 245 um), so its first group
+shrank from about 960 clips to 620, and the run above stayed under 10 GB. A parent must still route alone or
+beside small units, because mxu_arr_4 and mxu_res_4 together need about 20 GB of the machine's 23.
 
 Full-size array. `make arr_full` lays out mxu_arr at 16x16 (256 mxu_pe abstracts at a pitch of
 59.1 x 60.5 um, 965 x 990 um, 248,474 cells after placement) toward global routing, outside
@@ -346,7 +365,8 @@ The block has these open items. No test in the suite fails, and the known-issues
 
 - No complete `make pnr` has passed, so the block is not released and the ID register's release
   field reads 0x01. The last layout (Layout) passed mxu_pe, mxu_res_lane, mxu_unpk_4, mxu_seq_4
-  and mxu_csr_4. PNR_OPEN The memory of the detailed routing of mxu_arr_4 and mxu_res_4 is
+  and mxu_csr_4. mxu_res_4 and mxu_arr_4 were still routing when this tree was closed, and
+  mxu_trf_4 and mxu_ldst_4 were paused to give them the machine, so those four have no figure. The memory of the detailed routing of mxu_arr_4 and mxu_res_4 is
   explained in Layout: it grows with the die through the first quarter of the first pass and then
   rises slowly, and the two parents cannot route beside each other on this machine.
 - The full-size layout of mxu_arr (`make arr_full`) has figures only from placement. Its clock
