@@ -108,9 +108,10 @@ First review
      - high
      - The tile file uses 1R1W RAM wrappers mapped to fakeregfile macros. Layout runs unit by unit at
        4x4 (2x2 where needed), and synthesis keeps the PE and the FP lane hierarchical.
-     - the complete ``make pnr`` of the README's Layout section (per-unit 4x4 layouts, seven of
-       nine units pass, mxu_arr misses and mxu_res has no figure) and ``make synth`` (cell count
-       and slack in the README)
+     - the last layout of the README's Layout section (the script of ``make pnr``, unit by unit at
+       4x4), where mxu_pe, mxu_res_lane, mxu_unpk_4, mxu_seq_4 and mxu_csr_4 pass and mxu_res_4,
+       mxu_arr_4, mxu_trf_4 and mxu_ldst_4 have no figure from it, and ``make synth`` (cell count
+       and slack in the README). The row stays open.
    * - DR-12
      - Proofs at K = 2 with one step an op run a schedule that the 16-step design never runs.
      - medium
@@ -193,8 +194,8 @@ Drain and port-timing review
        The result lanes sit in two halves at opposite edges, and the leaves route no signal above
        M4.
      - - the wiring count in the Floorplan section of the specification
-       - the complete ``make pnr`` of the README's Layout section, where mxu_arr misses on the B
-         broadcast, not on the drain, and mxu_res has no figure, so the row stays open
+       - the last layout of the README's Layout section, where mxu_res_4 ran its detailed routing
+         alone and mxu_arr_4 has no routed figure, so the row stays open
        - ``drain_reuse``, ``reset_beat0`` and ``reset_beat1``
        - the ``tb_arr`` and ``tb_res`` directed drain cases
        - the ``make formal`` tasks drain0, drain1, drainfp0, drainfp1 and drain_cover
@@ -267,7 +268,8 @@ Operand path
      - The operand registers move from mxu_unpk into mxu_arr, one per A row and per B column,
        placed along their lines. mxu_unpk keeps the decode and has no register. The slot table
        is unchanged.
-     - - mxu_arr_4 in ``make pnr``
+     - - mxu_arr_4 in the last layout of the README's Layout section, which has no routed
+         figure, and its global route in the run before (B broadcast +644.8 ps)
        - ``make arr_full``, with the t+2 broadcast path
    * - DR-19
      - Cycle t+1 after the move. The RAM read (218 ps), the rotation (about 216 ps) and the
