@@ -31,6 +31,20 @@ package mxu_tb_tests_pkg;
       for (int c = 0; c < N_C_TILES; c++) void'(env.push(mk_zero(c)));
     endfunction
 
+    // A comparison with the model means something only where the model knows the word.
+    function void require_known(int tile, string what);
+      for (int r = 0; r < ROWS; r++) begin
+        row_data_t known;
+        void'(env.model.get_row_mask(tile, r, known));
+        require(known == '1, $sformatf("%s: the model does not know row %0d of tile %0d", what, r,
+                                       tile));
+      end
+    endfunction
+
+    function void require_c_known(int c, string what);
+      require_known(N_IN_TILES + c, what);
+    endfunction
+
     // Fills the random regions and their margins, so every random LOAD reads known bytes
     function void fill_random_area();
       for (

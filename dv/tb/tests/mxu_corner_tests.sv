@@ -28,15 +28,6 @@ package mxu_tb_corner_tests_pkg;
       load_rows(tile, image(tile), rows);
     endfunction
 
-    // The comparisons of the scoreboard mean something only where the model knows the word.
-    function void require_c_known(int c, string what);
-      for (int r = 0; r < ROWS; r++) begin
-        row_data_t known;
-        void'(env.model.get_row_mask(N_IN_TILES + c, r, known));
-        require(known == '1, $sformatf("%s: the model does not know C%0d row %0d", what, c, r));
-      end
-    endfunction
-
     function void require_results(int numbers[$], string what);
       foreach (numbers[n]) begin
         row_data_t data;

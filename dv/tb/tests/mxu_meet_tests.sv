@@ -95,16 +95,6 @@ package mxu_tb_meet_tests_pkg;
       return first_done.exists(number) ? first_done[number] : -1;
     endfunction
 
-    // The comparisons of a READC mean something only when the model knows the row.
-    function void require_known(int tile, string what);
-      for (int r = 0; r < ROWS; r++) begin
-        row_data_t known;
-        void'(env.model.get_row_mask(tile, r, known));
-        require(known == '1, $sformatf("%s: the model does not know row %0d of tile %0d", what, r,
-                                       tile));
-      end
-    endfunction
-
     function void require_memory(addr_t base, row_data_t rows[ROWS], string what);
       for (int r = 0; r < ROWS; r++) begin
         row_data_t seen = env.lsu.read_row(base + addr_t'(r * ROW_BYTES));

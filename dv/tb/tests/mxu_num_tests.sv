@@ -65,14 +65,6 @@ package mxu_tb_num_tests_pkg;
       load_rows(tile, image(tile), rows);
     endfunction
 
-    function void require_c_known(int c, string what);
-      for (int r = 0; r < ROWS; r++) begin
-        row_data_t known;
-        void'(env.model.get_row_mask(N_IN_TILES + c, r, known));
-        require(known == '1, $sformatf("%s: the model does not know C%0d row %0d", what, c, r));
-      end
-    endfunction
-
     // Word j of the READC result of one row, apart from the model
     function void require_word(int number, int j, logic [31:0] expected, string what);
       row_data_t data;

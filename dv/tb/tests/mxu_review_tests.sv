@@ -84,15 +84,6 @@ package mxu_tb_review_tests_pkg;
               done_cycle(mem)
               ));
     endfunction
-
-    function void require_known(int tile, string what);
-      for (int r = 0; r < ROWS; r++) begin
-        row_data_t known;
-        void'(env.model.get_row_mask(tile, r, known));
-        require(known == '1, $sformatf("%s: the model does not know tile %0d row %0d", what, tile, r
-                ));
-      end
-    endfunction
   endclass
 
   // STEP 0 WITH ALL-ZERO OPERANDS, GATING OFF AND ON
