@@ -21,4 +21,5 @@ dv/tb/tests/mxu_reset_tests.sv
 dv/tb/tests/mxu_num_tests.sv
 dv/tb/tests/mxu_review_tests.sv
 dv/tb/tests/mxu_hazard_tests.sv
+dv/tb/tests/mxu_meet_port_tests.sv
 dv/tb/tb_top.sv

@@ -16,6 +16,7 @@ module tb_top;
   import mxu_tb_num_tests_pkg::*;
   import mxu_tb_review_tests_pkg::*;
   import mxu_tb_hazard_tests_pkg::*;
+  import mxu_tb_meet_port_tests_pkg::*;
 
 
   logic clk = 1'b0;
@@ -154,6 +155,8 @@ module tb_top;
         return t;
       end
       "meet_csr_fault": return mxu_tb_maker#(meet_csr_fault_test)::make(env);
+      "meet_drain_neighbour": return mxu_tb_maker#(meet_drain_neighbour_test)::make(env);
+      "meet_done_port": return mxu_tb_maker#(meet_done_port_test)::make(env);
       "corner_booth_min": return mxu_tb_maker#(corner_booth_min_test)::make(env);
       "corner_chain_switch": return mxu_tb_maker#(corner_chain_switch_test)::make(env);
       "corner_fault_row15": return mxu_tb_maker#(corner_fault_row15_test)::make(env);
