@@ -464,6 +464,19 @@ table, and a name that is not in it, or that builds a test of another name, fail
      - CSRRs of STATUS, RESTART, FAULT_INFO and FFLAGS right behind a LOAD whose last response
        faults, on four restart rows
      - a register read behind a faulted op returns the registers of that fault
+   * - meet_drain_neighbour
+     - an INT8 MMA, an E4M3 MMA or an INT4 chain on C0, with a ZERO, STORE, LOAD or READC of C1
+       placed so that it issues, or its rows arrive, from t+12 to t+25 of the last MMA, and both
+       C tiles read back. The test fails unless every kind met both drain beats
+     - ops on another C tile in the drain beats, C1 checked against the rows the test wrote as
+       well as against the model
+   * - meet_done_port
+     - two LOADs into input and C tiles, each waiting for its last row, with the two last
+       responses in one cycle (the LSU model sends one of them a cycle later), up to four
+       cycles apart with the older first or up to two with the younger first, and a fault on
+       neither, either or both of them
+     - both done reports arrive in the order of the last responses, one trap for the older
+       faulted op, both tiles stored and checked against their images
    * - corner_booth_min
      - -128 x -128 over all K in INT8 and -8 x -8 in INT4, in all four signedness modes on C tiles
        whose words sit next to 2^31, then a chain of six such ops on one C with the signedness
@@ -678,6 +691,179 @@ rule above never met a case in a run. At the start of every hazard test the moni
 rule to 18 fixed pairs of ops and fails unless it rejects exactly the 10 pairs that break it. No
 rule was shown to fail on a planted fault in the unit. The hazard runs then passed in the last
 ``.ci/run``, whose figures include them. The older tests do not run the rule monitor.
+
+Meeting rules
+~~~~~~~~~~~~~
+
+We went through the interface specification and took every rule that says what happens when two
+requests meet on one tile, one address, one port or one cycle. For each rule the table names the
+top-level tests that drive that meeting and check its outcome, as read in the test code. Where a
+test reaches the case only by chance, it is not named. Checks that every test makes (Checks made
+in every test) are named only where a test aims at the case. Sections are those of the interface
+specification, and "Where requests meet" stands for its table of that name.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Section
+     - Tests
+   * - two ops on one tile take effect in program order
+     - Where requests meet, Issue and completion
+     - hazard_queue_edge (every ordered pair of kinds), meet_c_order, hazard_drain_edge,
+       hazard_chain_edge, replay_war_short, hazard_rand
+   * - rows of one STORE that overlap in memory go out in increasing order, and the highest row
+       wins
+     - Where requests meet
+     - store_overlap
+   * - a LOAD of bytes that an older STORE writes sees the STORE
+     - Where requests meet
+     - order_load_store, replay_store_load
+   * - a younger LOAD into one tile waits for the older, and its rows win
+     - Where requests meet
+     - meet_two_loads
+   * - a LOAD into the source of an older STORE, or an MMA or ZERO of the C that it stores, waits
+       until the STORE has completed, and the STORE and its replay store the old tile
+     - Where requests meet
+     - meet_store_source (with a replay), hazard_store_war (rule monitor)
+   * - rows of one op go out in increasing order, and its responses may come in any order
+     - Where requests meet, LSU contract
+     - store_overlap, order_two_loads, load_bw (reordering window of 32)
+   * - every row of an op goes out before any row of a younger op, whatever the addresses
+     - Where requests meet, LSU contract
+     - order_two_loads, order_load_store
+   * - done reports come in completion order, which is free against issue order
+     - Where requests meet, Issue and completion
+     - replay_two_faults_younger_first, hazard_mem_stall, meet_done_port
+   * - a flush and an offered op in one cycle: the op is discarded
+     - Where requests meet, Flush
+     - flush_offer, hazard_after_flush, meet_flush_issue
+   * - a flush and a fault response in one cycle: the freeze starts and holds until a flush
+       after the trap
+     - Where requests meet, Faults, trap and replay
+     - flush_fault, cover_flush_trap
+   * - a flush before the trap or in its cycle keeps the freeze and the pending trap
+     - Faults, trap and replay
+     - replay_flush_early, flush_fault, cover_flush_trap
+   * - a READC or STORE of a C issues at t+22 of an older MMA on it, and not earlier
+     - Issue and completion
+     - latency_22, hazard_drain_edge, corner_latency_data
+   * - MMAs on one C, or on any tiles, issue at least 16 cycles apart, and exactly 16 when no
+       load is pending
+     - Issue and completion
+     - b2b_same_c, drain_reuse, hazard_chain_edge
+   * - an op behind a LOAD of its tile sees every row of it
+     - Issue and completion
+     - meet_c_order, meet_two_loads, corner_fault_row15, hazard_chain_edge
+   * - a LOAD into a tile that an older MMA still reads issues at t+15 of that MMA or later
+     - Issue and completion
+     - replay_war_short, hazard_rand (rule monitor)
+   * - a LOAD waits for older STOREs, and a STORE for older LOADs and STOREs
+     - Issue and completion
+     - order_load_store, replay_store_load
+   * - MMA, READC and ZERO pass incomplete memory ops
+     - Issue and completion
+     - review_mem_pass, fault_pass_readc
+   * - ops on other tiles overlap with an MMA in its drain beats
+     - Issue and completion
+     - meet_drain_neighbour, meet_c_order (LOAD into another C), hazard_drain_edge (READC of
+       another C), review_c_port
+   * - a CSR op waits for every older op, so a CSRR of FFLAGS sees the flags of an older MMA and
+       a CSRW of FFLAGS lands after them
+     - Issue and completion
+     - csr_order, hazard_csr_flight, csr_fflags
+   * - an MMA behind a CSRW of CFG uses the new value
+     - Issue and completion, Registers
+     - hazard_csr_flight (CFG written inside a chain), fp_gating, review_gating
+   * - a fault response in cycle x lets one op issue in x+1 and none from x+2, and issued ops
+       complete
+     - Faults, trap and replay
+     - hazard_fault_edge, meet_freeze_chain_int8, meet_freeze_chain_e4m3
+   * - two faulted ops give one trap, named after the older in issue order, with its restart
+       row and cause
+     - Faults, trap and replay
+     - fault_two, replay_two_faults_younger_first, meet_done_port
+   * - a register read behind a faulted op returns the registers of that fault
+     - Faults, trap and replay, Registers
+     - meet_csr_fault, hazard_fault_edge
+   * - a faulted op and a queued op that depends on it: the dependent op runs after the replay
+     - Faults, trap and replay
+     - fault_row15, fault_row0, corner_fault_row15, hazard_fault_edge, meet_store_source,
+       order_load_store
+   * - a flush discards the op selected in its cycle, and an op reported issued in its cycle or
+       earlier completes
+     - Flush
+     - flush_issue, meet_flush_issue, flush_chain_int8, flush_chain_e4m3
+   * - a full queue drops ready, and only then
+     - Ports, Latency and throughput
+     - meet_queue_full, hazard_queue_edge
+   * - at most 32 requests are outstanding, and a tag is not sent again before its response
+     - LSU contract
+     - cover_all_tags, hazard_mem_stall
+   * - a faulted row does not stop the rows after it
+     - LSU contract
+     - fault_row0, hazard_fault_edge (row 0 faulting)
+   * - STATUS counts the ops taken behind the CSRR before its issue cycle, whatever is taken or
+       flushed in that cycle
+     - Registers
+     - csr_status
+   * - a reset cuts every op in flight, and old responses are dropped until ``i_mem_idle``
+     - Reset
+     - reset_mid, reset_sweep, reset_mem
+
+Two rows have no test that can fail on them. The data of a faulted LOAD row is never seen,
+because the replay starts at the lowest faulting row and loads that row again before any reader
+of the tile can issue. A CSRW of CFG reaching the clock gates before the first step of the next op
+changes neither results nor timing, so the tests named compare only those.
+
+Where the document is silent, or can be read two ways, on a meeting that can happen:
+
+- Memory contexts. The interface gives no limit on the LOADs and STOREs in flight. The unit holds a
+  fifth one at the queue head, so every younger op waits for a context too. hazard_mem_stall shows
+  this, and the rule monitor checks at most four in flight against ``N_CTX``, a constant of the
+  design package and not of the interface.
+- Completion order. A LOAD is complete when its last row is written, which follows its last
+  response by a latency that the interface does not give, for input or for C tiles. Two LOADs
+  whose last responses come one cycle apart could therefore complete in either order if the two
+  latencies differed. meet_done_port requires the order of the last responses, which the unit
+  keeps.
+- ``o_idle`` after the trap. The trap has been pulsed but the freeze holds until the core's flush.
+  The interface does not say whether that trap is still pending, and so whether ``o_idle`` may be
+  high in those cycles. The scoreboard allows it.
+
+Two meetings had no directed test before this table was drawn up, and each now has one. In
+meet_drain_neighbour a ZERO, STORE, LOAD or READC of C1 meets the drain of an MMA on C0, and C1 is
+checked against the rows that the test wrote as well as against the model. In meet_done_port the
+last responses of two LOADs are placed close together in either order, so that their done
+reports meet on the port, with faults on neither, either or both. The test asks for the younger
+response up to four cycles early, but the LSU model sends a response no sooner than two cycles
+after the test places it, so the younger came at most two cycles early. Both tests extend the
+hazard tests, so the rule monitor runs in them too.
+
+We built the top-level testbench with the C++ at -O0 and ran the two tests with
+``CXX_OPT=-O0 TEST_TIMEOUT=2400 bash dv/scripts/run_tests.sh build/test meet_drain_neighbour.99
+meet_done_port.100``. Both passed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Measured
+   * - meet_drain_neighbour
+     - pass, 21,573 cycles, 362 s
+     - every kind taken so that it could issue in both drain beats, ZERO, STORE and READC issued
+       from t+14 to t+25 with no cycle skipped, LOAD responses in both beats
+   * - meet_done_port
+     - pass, 28,521 cycles, 418 s
+     - 128 rounds with the order checked, first done reports in adjacent cycles in 48 rounds,
+       108 traps. Every done report followed its last response by 2 cycles, for input and C
+       tiles alike. The test prints 3 and 4 cycles for the rounds that asked for the younger
+       response three or four cycles early, because it counts from the placed cycle
+
+No planted fault was run against either test, so neither is shown to fail on a wrong unit. We
+did not run ``make test``, ``make coverage`` or ``make ci`` with them, and the figures in Results
+do not count them.
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~

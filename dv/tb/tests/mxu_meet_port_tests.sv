@@ -193,8 +193,10 @@ package mxu_tb_meet_port_tests_pkg;
 
   // TWO LOADS ON THE DONE PORT
   // Two LOADs are in flight, each waiting for its last row. The two last responses are
-  // placed from four cycles apart in one order to four in the other, with a fault on
-  // neither, either or both, so that the two done reports meet on the port.
+  // placed up to four cycles apart in either order, with a fault on neither, either or
+  // both, so that the two done reports meet on the port. Note that the LSU model sends a
+  // response two cycles after it is placed at the soonest, so the younger row comes at most
+  // two cycles before the older one, and the lags printed for those rounds are too long.
   class meet_done_port_test extends meet_port_test;
     int adjacent;  // rounds whose first done reports came in adjacent cycles
     int order_rounds;
