@@ -737,7 +737,7 @@ specification, and "Where requests meet" stands for its table of that name.
      - replay_two_faults_younger_first, hazard_mem_stall, meet_done_port
    * - a flush and an offered op in one cycle: the op is discarded
      - Where requests meet, Flush
-     - flush_offer, hazard_after_flush, meet_flush_issue
+     - flush_offer, hazard_after_flush (offered in the flush cycle)
    * - a flush and a fault response in one cycle: the freeze starts and holds until a flush
        after the trap
      - Where requests meet, Faults, trap and replay
@@ -767,7 +767,7 @@ specification, and "Where requests meet" stands for its table of that name.
    * - ops on other tiles overlap with an MMA in its drain beats
      - Issue and completion
      - meet_drain_neighbour, meet_c_order (LOAD into another C), hazard_drain_edge (READC of
-       another C), review_c_port
+       another C)
    * - a CSR op waits for every older op, so a CSRR of FFLAGS sees the flags of an older MMA and
        a CSRW of FFLAGS lands after them
      - Issue and completion
@@ -809,7 +809,7 @@ specification, and "Where requests meet" stands for its table of that name.
      - csr_status
    * - a reset cuts every op in flight, and old responses are dropped until ``i_mem_idle``
      - Reset
-     - reset_mid, reset_sweep, reset_mem
+     - reset_mid, reset_mem
 
 Two rows have no test that can fail on them. The data of a faulted LOAD row is never seen,
 because the replay starts at the lowest faulting row and loads that row again before any reader
