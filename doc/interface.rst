@@ -207,9 +207,12 @@ destination or C) take effect in program order. Independent ops overlap.
   behind an MMA on it issues at t+22 when nothing else holds it.
 - MMAs issue at most once every 16 cycles. Back-to-back MMAs issue exactly 16 cycles apart whatever
   their tiles and formats, when their tiles hold no pending load.
-- A LOAD or STORE reports ``o_done`` once its last response has arrived. These reports come in
-  completion order, which can differ from issue order. The report of a LOAD comes no earlier than the
-  cycle in which its last row is written, so an op behind it sees the whole tile.
+- A LOAD or STORE reports ``o_done`` two cycles after the cycle in which its last response
+  arrived, so the reports come in the order of the last responses (completion order), which can
+  differ from issue order. The report of a LOAD comes no earlier than the cycle in which its last
+  row is written, so an op behind it sees the whole tile.
+- At most four LOADs and STOREs are in flight, each from its issue to its ``o_done`` report. While
+  four are, a LOAD or STORE at the head of the queue waits, and the ops behind it wait with it.
 - A LOAD into a tile that an older MMA still reads issues in that MMA's t+15 at the earliest.
 - Memory order. A LOAD waits for every older STORE to complete, and a STORE waits for every older LOAD
   and STORE to complete. MMA, READC and ZERO may issue while older memory ops are incomplete.
@@ -217,7 +220,8 @@ destination or C) take effect in program order. Independent ops overlap.
   older MMA, and an MMA behind a CSRW of CFG uses the new value. An MMA is complete in its t+22, so a
   CSR op behind it issues no earlier than that.
 - ``o_idle`` is high when the queue is empty and nothing is in flight: no array op, no memory op and
-  no pending trap.
+  no pending trap. Once the trap has pulsed, the trap is no longer pending, so ``o_idle`` can be high
+  while the fault freeze waits for the core's flush.
 
 Where requests meet on one address or resource
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -816,20 +816,17 @@ because the replay starts at the lowest faulting row and loads that row again be
 of the tile can issue. A CSRW of CFG reaching the clock gates before the first step of the next op
 changes neither results nor timing, so the tests named compare only those.
 
-Where the document is silent, or can be read two ways, on a meeting that can happen:
+Three meetings that can happen were not given by the interface specification when the table was
+drawn up, and it now gives them in Issue and completion:
 
-- Memory contexts. The interface gives no limit on the LOADs and STOREs in flight. The unit holds a
-  fifth one at the queue head, so every younger op waits for a context too. hazard_mem_stall shows
-  this, and the rule monitor checks at most four in flight against ``N_CTX``, a constant of the
-  design package and not of the interface.
-- Completion order. A LOAD is complete when its last row is written, which follows its last
-  response by a latency that the interface does not give, for input or for C tiles. Two LOADs
-  whose last responses come one cycle apart could therefore complete in either order if the two
-  latencies differed. meet_done_port requires the order of the last responses, which the unit
-  keeps.
-- ``o_idle`` after the trap. The trap has been pulsed but the freeze holds until the core's flush.
-  The interface does not say whether that trap is still pending, and so whether ``o_idle`` may be
-  high in those cycles. The scoreboard allows it.
+- Memory contexts. At most four LOADs and STOREs are in flight, and a fifth waits at the queue
+  head with every younger op behind it. hazard_mem_stall shows the wait, and the rule monitor of
+  the hazard tests checks at most four in flight.
+- Completion order. A LOAD or STORE reports done two cycles after its last response, so two done
+  reports come in the order of the last responses. The scoreboard checks the two cycles at every
+  done report of every test, and meet_done_port checks the order.
+- ``o_idle`` after the trap. The trap is no longer pending once it has pulsed, so ``o_idle`` can
+  be high while the freeze waits for the core's flush. The scoreboard allows it.
 
 Two meetings had no directed test before this table was drawn up, and each now has one. In
 meet_drain_neighbour a ZERO, STORE, LOAD or READC of C1 meets the drain of an MMA on C0, and C1 is

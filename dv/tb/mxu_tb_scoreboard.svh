@@ -247,6 +247,10 @@ class mxu_tb_scoreboard;
             expected.cause
             ));
     end
+    if (op.last_rsp_cycle >= 0 && cycle - op.last_rsp_cycle != 2) begin
+      error($sformatf("%s reported done %0d cycles after its last response, expected 2",
+                      op.show(), cycle - op.last_rsp_cycle));
+    end
 
     // free the tags of an early report
     foreach (tag_op[t]) if (tag_op[t] == op) tag_op[t] = null;

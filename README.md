@@ -412,11 +412,6 @@ The block has these open items. No test in the suite fails, and the known-issues
   first reset cycle and is high from the second), whether a one-cycle reset is allowed (the
   reset tests use it and pass), that i_flush is ignored in reset, or whether the rows of a STORE
   cut by reset were written (the reference model treats them as unknown).
-- The interface document is silent on three meetings that can happen (Meeting rules in the
-  verification plan). It gives no limit on the LOADs and STOREs in flight, though the unit holds a
-  fifth one at the queue head. It gives no latency from the last response of a LOAD to its done
-  report, so the order of two done reports whose last responses are close is not fixed. It does
-  not say whether `o_idle` may be high between the trap and the core's flush.
 - No test sends two ops with the same id while both are in flight. The interface says the id is
   never interpreted, and the core model never reuses a live id.
 - The full-size wiring count and the far-pair delay in the Floorplan section of the specification
