@@ -314,47 +314,117 @@ Registers
 ---------
 
 CSRs are reached by CSRR and CSRW. Unused bits read 0, addresses not listed read 0, and writes to them
-or to read-only registers are ignored.
+or to read-only registers are ignored. The C header ``include/mxu_regs.h`` defines the same
+addresses, fields and reset values under the names below (``MXU_CSR_CFG``, ``MXU_CFG_GATE_EN``,
+``MXU_CFG_RESET``).
 
 .. list-table::
    :header-rows: 1
 
    * - Address
      - Name
-     - Bits
      - Access
      - Reset
    * - 0x000
      - ID
-     - [7:0] release, major in [7:4] and minor in [3:0] (0x01, before release 1.0), [15:8] array rows, [23:16] array columns, [31:24] INT8 K pairs a step
      - RO
      - 0x04101001 at full size
    * - 0x001
      - CFG
-     - [0] GATE_EN, accumulator clock gating on zero Booth digits
      - RW
      - 0
    * - 0x002
      - FFLAGS
-     - [0] NX inexact, [1] OF overflow, [2] NV invalid
      - RW, set by FP ops
      - 0
    * - 0x003
      - RESTART
-     - [3:0] restart row of the last trap
      - RO
      - 0
    * - 0x004
      - FAULT_INFO
-     - [7:0] id, [11:8] tile, [12] write (STORE), [13] valid, [19:16] cause, of the last trap
      - RO
      - 0
    * - 0x005
      - STATUS
-     - [3:0] younger ops in the queue, [4] busy, [5] freeze, as they stand at the start of the
-       issue cycle of the CSRR
      - RO
      - 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Meaning
+   * - ID
+     - [7:0]
+     - VERSION
+     - release, major in [7:4] and minor in [3:0] (0x01, before release 1.0)
+   * - ID
+     - [15:8]
+     - ROWS
+     - array rows
+   * - ID
+     - [23:16]
+     - COLS
+     - array columns
+   * - ID
+     - [31:24]
+     - LANES
+     - INT8 K pairs a step
+   * - CFG
+     - [0]
+     - GATE_EN
+     - accumulator clock gating on zero Booth digits
+   * - FFLAGS
+     - [0]
+     - NX
+     - inexact
+   * - FFLAGS
+     - [1]
+     - OF
+     - overflow, never set
+   * - FFLAGS
+     - [2]
+     - NV
+     - invalid
+   * - RESTART
+     - [3:0]
+     - ROW
+     - restart row of the last trap
+   * - FAULT_INFO
+     - [7:0]
+     - ID
+     - id of the op of the last trap
+   * - FAULT_INFO
+     - [11:8]
+     - TILE
+     - tile of that op
+   * - FAULT_INFO
+     - [12]
+     - WRITE
+     - the op is a STORE
+   * - FAULT_INFO
+     - [13]
+     - VALID
+     - set by a trap, with the other fields
+   * - FAULT_INFO
+     - [19:16]
+     - CAUSE
+     - fault cause of its restart row
+   * - STATUS
+     - [3:0]
+     - COUNT
+     - younger ops in the queue, as they stand at the start of the issue cycle of the CSRR
+   * - STATUS
+     - [4]
+     - BUSY
+     - busy, at the same point
+   * - STATUS
+     - [5]
+     - FREEZE
+     - fault freeze, at the same point
 
 GATE_EN changes power only. Results and cycle counts are the same with it on or off. A CSRW of
 CFG reaches the accumulator clock gates in the second cycle after its issue cycle, which is before
@@ -455,8 +525,12 @@ driven by a BUFx2 cell, and every output drives 3.9 fF, about four buffer inputs
      - 30% (750 ps)
      - 25 ps
      - from a synchronizer flop in the core, late at the block edge
-   * - every port of a unit laid out alone
+   * - every other port of a unit laid out alone
      - in, out
      - 20% (500 ps)
      - 25 ps in, 0 ps out
      - a neighbouring unit's flop and a long route
+
+The ports of the decode cycle t+1 (the slices out of mxu_trf, mxu_unpk in and out, the operands
+into mxu_arr) take the budgets of the Operand path section of the Abiul-MXU specification instead
+of the unit-port delays.
