@@ -350,10 +350,11 @@ Tracks
 We count one column at an array edge, where it carries the buses of the four pairs of its half
 and the B broadcast, which runs the full height of the column.
 
-- The pitch comes from the mxu_pe layout of ``make pnr`` (866.7 um² of cells). The flow sizes the
-  leaf core at the 35% utilization of the layout configuration, and we assume the default square
-  core and 1 um core margin. At full size we assume a 2 um halo around each macro, enough for the
-  drain register channel. The 4x4 layout uses an 8 um halo, which is not counted here.
+- The pitch comes from the mxu_pe layout of the last layout run (Layout in the README, 866.7 um²
+  of cells). The flow sizes the leaf core at the 35% utilization of the layout configuration, and
+  we assume the default square core and 1 um core margin. At full size we assume a 2 um halo
+  around each macro, enough for the drain register channel. The 4x4 layout leaves an 8 um channel
+  between neighbours, which is not counted here.
 - The stock ASAP7 flow routes M2 to M7 and derates every layer to 75% of its tracks. The pitches
   are those of the platform technology LEF.
 - The power stripes of the parent grid (the leaf-parent grid of ``make pnr``) are taken off as
@@ -495,10 +496,10 @@ repeaters, the pin loads of the cells and any detour.
      - fakeregfile model
      - 218 ps
    * - rotation and output buffer of mxu_trf
-     - mxu_trf_4 global route
+     - mxu_trf_4, first layout with the decode-cycle budgets, global route
      - 228 ps, and the RAM clock 28 ps after the mean
    * - decode, mxu_unpk port to port
-     - mxu_unpk_4 in ``make pnr``
+     - mxu_unpk_4 in the last layout run
      - 853 ps
    * - entry to the A register at the middle of its row
      - ``make arr_full``
