@@ -75,7 +75,7 @@ set_input_delay -clock port_clock -min 25 $response_inputs
 
 # OPERAND DECODE CYCLE
 # The tile file read, the decode in mxu_unpk and the wire to the operand registers in
-# mxu_arr share t+1 with no register between them (Timing budgets in the specification).
+# mxu_arr share t+1 with no register between them (Operand path in the specification).
 # mxu_trf gives its slices out 500 ps after the clock, mxu_unpk takes 50 ps of wire and
 # 1,050 ps of decode, and mxu_arr has the remaining 900 ps to its registers.
 set slice_outputs [get_ports -quiet {o_a_slice o_b_slice}]
