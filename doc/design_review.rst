@@ -1,24 +1,24 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan.
-Each worked concrete cases through it and reported the faults that they could show. Every fix below
-is carried by the Abiul-MXU specification or interface document, except the layout approach of DR-11
+The plan was reviewed before design work with only the requirements and the plan at hand. Concrete
+cases were worked through it, and the faults that they showed are listed below. Every fix below is
+carried by the Abiul-MXU specification or interface document, except the layout approach of DR-11
 (Layout section of the README), the proof build of DR-12 (Formal proofs section of the verification
 plan) and the port clock latency of DR-21, which belongs to ``make pnr``. A second reading of the
 plan found five more cases, listed after the first table. The first layout runs then showed that the
 drain from the array to the result stage would not route and that the port delays broke hold at the
 LSU response register. The drain and the port timing were changed, and the change was reviewed once
-more by a reviewer with only the requirements and the plan. Its rows are in the third table. The 4x4
-layout of mxu_arr then missed on the B broadcast, and the operand registers moved from mxu_unpk into
-mxu_arr. The findings on the broadcast and on that move are in the fourth table. The placement
-of the full-size array in ``make arr_full`` then showed the CFG gating enable missing the cycle,
-and that row is in the last table. The last column names the test or run that covers each row. A
-test on the known-issues list beside the test list runs but does not yet pass. A row covered by
-``make pnr`` stays open until the units that it names pass that run, and the Layout section of the
-README gives the state of each unit and the figures of ``make arr_full``. The last layout there
-ran the script of ``make pnr`` unit by unit and did not complete, so the rows that name it say which
-units it covered. ``make gl`` passed on this tree from unknown state and covers its part of DR-20.
+more in the same way. Its rows are in the third table. The 4x4 layout of mxu_arr then missed on the
+B broadcast, and the operand registers moved from mxu_unpk into mxu_arr. The findings on the
+broadcast and on that move are in the fourth table. The placement of the full-size array in
+``make arr_full`` then showed the CFG gating enable missing the cycle, and that row is in the last
+table. The last column names the test or run that covers each row. A test on the known-issues list
+beside the test list runs but does not yet pass. A row covered by ``make pnr`` stays open until the
+units that it names pass that run, and the Layout section of the README gives the state of each unit
+and the figures of ``make arr_full``. The last layout there ran the script of ``make pnr`` unit by unit
+and did not complete, so the rows that name it say which units it covered. ``make gl`` passed on
+this tree from unknown state and covers its part of DR-20.
 
 First review
 ------------
@@ -224,7 +224,8 @@ Drain and port-timing review
        M4 so that M5 and M7 carry the drain. If it did not fit, the drain would carry a narrower
        redundant form in the same two beats, never in fewer.
      - the wiring count in the Floorplan section of the specification, from the LEF pitches and
-       the mxu_pe layout footprint, and ``make pnr`` of mxu_arr and mxu_res at 4x4
+       the mxu_pe layout footprint, and the layouts of mxu_arr_4 and mxu_res_4, which have no
+       routed figure in the last layout of the README's Layout section, so the row stays open
    * - DR-16
      - The 2x2 proof build has a single row pair. Halves split over rows would put its two rows
        at opposite edges, on one shared bus.
@@ -283,7 +284,7 @@ Operand path
        against both entry edges of the array, and the specification gives the t+1 budget in ps.
      - - ``make arr_full``, with the buffered delay per mm, the t+2 broadcast path and the part
          of t+1 in mxu_arr
-       - the t+1 budget in the Floorplan section of the specification
+       - the t+1 budget in the Operand path part of the Floorplan section of the specification
    * - DR-20
      - Step controls on a gated clock. After an INT8 MMA with no op behind it, the copies keep
        the valid of step 15, so every cell adds its products again in every idle cycle. A
