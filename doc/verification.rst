@@ -2,10 +2,10 @@ Abiul-MXU verification plan
 ===========================
 
 We check the unit at its ports against a transaction-level reference model, written from the
-interface specification without reference to the RTL. The top-level testbench is class-based
+interface document without reference to the RTL. The top-level testbench is class-based
 SystemVerilog run in Verilator, with no UVM. Expected values come only from the model or from the
-rules of the interface specification. The hardest units also have testbenches of their own,
-listed under Unit testbenches.
+rules of the interface document. The hardest units also have testbenches of their own, listed under
+Unit testbenches.
 
 Testbench
 ---------
@@ -80,13 +80,13 @@ calls as before.
        flush rate
      - nothing
 
-Each mix in ``mxu_tb_item`` is a roll from 0 to 99, drawn with ``$urandom`` in ``pre_randomize``
-and cut by percentages that a test can change. In a standalone run of 500 draws in Verilator
-5.052 on a loaded machine, a call took about 150 ms with the rolls as rand fields and about 6 ms
-with them drawn this way, and the rand rolls also skewed the mix. Each mix lives in its
-own constraint block, and a test that constrains a field inline must turn that block off with
-``constraint_mode(0)``, because the two would contradict each other and the call would fail. A
-failed call fails the test.
+Each mix in ``mxu_tb_item`` is a roll from 0 to 99, drawn with ``$urandom`` in ``pre_randomize`` and
+cut by percentages that a test can change. In a standalone bench of 500 draws in Verilator 5.052 on
+a loaded machine, which is not kept in the tree, a call took about 150 ms with the rolls as rand
+fields and about 6 ms with them drawn this way, and the rand rolls also skewed the mix. Each mix
+lives in its own constraint block, and a test that constrains a field inline must turn that block
+off with ``constraint_mode(0)``, because the two would contradict each other and the call would
+fail. A failed call fails the test.
 
 .. list-table::
    :header-rows: 1
@@ -169,7 +169,7 @@ Checks made in every test
    :header-rows: 1
 
    * - Check
-     - Rule of the interface specification
+     - Rule of the interface document
    * - each issue names the oldest accepted op that has not issued, and a flushed op never issues
      - in-order issue, flush
    * - every READC and CSRR result arrives in t+1 with its id and the model's data
@@ -509,14 +509,13 @@ model knows every word it compares.
 Arithmetic tests
 ~~~~~~~~~~~~~~~~
 
-The num tests aim at the corners of the Arithmetic section of the interface specification. The
-expected values of num_model and num_vectors come from ``dv/scripts/gen_num_cases.py``, another
-implementation of that section, written apart from both the reference model and
-``gen_cases.py``. It decodes FP8 and FP32 from their bit fields alone, without ml-dtypes, sums the
-products and C exactly in Python fractions and rounds once to nearest even with its own rounding
-code. The other num tests compare the unit with the model, whose dot products num_model checks
-against the script, and check their key words against closed forms as well. The script writes two
-files into ``dv/tests/cases``:
+The num tests aim at the corners of the Arithmetic section of the interface document. The expected
+values of num_model and num_vectors come from ``dv/scripts/gen_num_cases.py``, another
+implementation of that section, written apart from both the reference model and ``gen_cases.py``. It
+decodes FP8 and FP32 from their bit fields alone, without ml-dtypes, sums the products and C exactly
+in Python fractions and rounds once to nearest even with its own rounding code. The other num tests
+compare the unit with the model, whose dot products num_model checks against the script, and check
+their key words against closed forms as well. The script writes two files into ``dv/tests/cases``:
 
 - ``num_elements.txt``, one output element a line (A row, B row, C word, expected word and
   flags), 1,992 elements in all formats
@@ -591,7 +590,7 @@ The hazard tests place ops in the cycles where the issue rules meet: the cycle i
 fills or empties, the end of a drain, the cycle of a fault response, the cycle after the flush that
 ends a freeze, and long stalls of the LSU port. They use the core and LSU models, the scoreboard and
 the reference model as they stand. Besides them, each test runs a rule monitor
-(``hazard_rules``) that applies these rules of the interface specification in every cycle:
+(``hazard_rules``) that applies these rules of the interface document in every cycle:
 
 - ``o_uop_ready`` is low only when 8 ops were queued at the start of the cycle.
 - At most four LOADs and STOREs are issued and not reported done, one for each context.
@@ -864,10 +863,12 @@ Results
 -------
 
 The last ``.ci/run`` (``make ci``, in which ``make coverage`` runs the tests) ran the 9 unit
-testbenches in 11 runs and the 102 top-level runs of the test list at their listed seeds, built
-with line and user coverage, eight at a time. Every run passed, and the known-issues list is
-empty. ``dv/scripts/cover_points.py`` read the 102 top-level data files and found 194 bins, of
-which 192 were hit and 2 are waived (E4M3 has no infinity). The figures below come from that run.
+testbenches in 11 runs and the 102 top-level runs of the test list at their listed seeds, built with
+line and user coverage, on the eight job slots that the targets of ``make ci`` share. Every run
+passed, and the known-issues list is empty. ``dv/scripts/cover_points.py`` read the 102 top-level
+data files and found 194 bins, of which 192 were hit. The other 2, the E4M3 infinity bins of the A
+and B operands, are waived by the one line of ``dv/tests/cover_waivers.txt``, because E4M3 has no
+infinity. The figures below come from that run.
 
 .. list-table::
    :header-rows: 1
@@ -1201,10 +1202,15 @@ Proof list
      - all reached
      - event counts of ``tb_fv_arr``
 
-``make formal`` has 26 items: the 24 tasks of the table and the two harness simulations. The last
-full run, before the operand registers moved into mxu_arr, was made with ``FORMAL_JOBS=3`` on the
-shared 8-core machine at a load average near 10. It passed 22 of 22 in 14 min 14 s of wall time,
-and the five drain tasks took 270 to 370 seconds each.
+``make formal`` has 26 items: the 24 tasks of the table and the two harness simulations. The
+last full run was the ``make formal`` of the last ``.ci/run``, on the job slots of ``make ci``
+beside the other targets, and it passed 26 of 26. Its slowest task was drain0 at 988 s, against the
+limit of 1,200 s.
+
+The full run before it, made before the operand registers moved into mxu_arr with
+``FORMAL_JOBS=3`` on the 8-core machine beside other runs at a load average near 10, passed 22 of
+22 (20 tasks then) in 14 min 14 s of wall time, and the five drain tasks took 270 to 370 seconds
+each.
 
 After the move we ran the 20 arr tasks and both harness simulations with ``FORMAL_JOBS=2`` beside
 layout runs, at a load average near 15. All 22 items passed in 32 min 25 s of wall time. The seq
@@ -1317,7 +1323,7 @@ After the move we ran the rows of ``tb_arr`` and ``tb_fpal`` and the new rows wi
    * - m16, m22, m24, m25, m31, m32, m34, with the operand register check as well
      - 7 killed
 
-The other rows were not run after the move.
+The other rows were not run after the move until the last ``.ci/run``.
 
 Register draw
 ~~~~~~~~~~~~~
@@ -1367,7 +1373,12 @@ killed by assertions of ``mxu_arr`` itself, we also ran their planted copies wit
 ``+verilator+noassert``. The ``tb_arr`` checks then fail as well (m36 on the step control check
 after the one-cycle reset of the script, m37 and m38 on the result of the first op), and the
 unmutated bench passes with the same setting. No row survived, so no test was added and no waiver
-was used. No other row was run after the changes to the draw and run scripts.
+was used.
+
+The whole table of 36 rows then ran in the ``make mutants`` of the last ``.ci/run``, and 35 rows
+were killed and m28 was waived with its proof. The per-row copies of the gating enable came after
+the draw and changed the spacing of the line of m36 (Verible aligns the assignments of a block), so
+``dv/mutants/run.sh`` takes a run of blanks as one when it looks for the line of a row.
 
 Some register lines are still not reached. The test enables of the operand clock gates carry the
 text of m32's line, so the draw skips them. The clock enables of those gates and the ``assign``
@@ -1458,7 +1469,7 @@ of the flop models, which a zero-delay run does not use. Icarus cannot parse the
    :header-rows: 1
 
    * - Figure
-     - Measured by ``make gl``
+     - Measured by ``make gl`` on this tree
    * - cells of the 4x4 netlist
      - 235,015, with 32 RAM black boxes
    * - synthesis time
