@@ -63,7 +63,7 @@ run, coverage check, proof task and mutant.
 | make test | every unit testbench and every top-level run of dv/tests/tests.list |
 | make coverage | the runs of make test built with line and user coverage, failing on a failed test, on less than 90% of the lines or branches of rtl/, or on a cover point of the test plan that is neither hit nor waived |
 | make elab | Yosys reads the design at 4x4 and 2x2 and checks for latches, loops, undriven and multiply driven nets |
-| make formal | SymbiYosys proofs at a 2x2 array, and the same properties as concurrent assertions in Verilator |
+| make formal | SymbiYosys proofs on reduced builds (the array at 2x2 and 1x1, the sequencer at two rows), and the same properties as concurrent assertions in Verilator |
 | make mutants | the 36 one-line RTL faults of dv/mutants/mutants.tsv against their unit tests, and the proof of the waived row |
 | make model | the two Murphi models (needs the Debian package rumur), outside CI |
 | make synth | full-size synthesis for ASAP7 and OpenSTA at the slow corner, outside CI |
@@ -85,38 +85,41 @@ these three.
 
 ## Measured results
 
-Targets are the specification's. The test figures come from the runs of the last `.ci/run`
-(`make ci`, in which `make coverage` runs the tests).
+The targets are those of the specification. Each figure names the target that measured it and
+the run in which it did. The last `.ci/run` ran `make ci`, in which `make coverage` runs the tests.
+The last `make synth` ran after the operand registers moved into mxu_arr, on the tree before the
+per-row copies of the gating enable. `make gl` ran on this tree.
 
-| figure | target | measured | measured by |
-|---|---|---|---|
-| MMA issue to last C row readable by a STORE or READC | at most 22 cycles | 22 cycles in INT8, INT4, E4M3 and E5M2 | `make coverage`, latency_22 |
-| array busy, 512-op random MMA mix on preloaded tiles | at least 97% | 100.0% | `make coverage`, busy_97 |
-| back-to-back MMAs on one C, every format pair | every 16 cycles | 16 cycles | `make coverage`, b2b_same_c |
-| back-to-back MMAs on different C tiles, drains reusing the drain registers | every 16 cycles | 16 cycles in every format | `make coverage`, drain_reuse |
-| tile load bandwidth, LSU latency uniform 4 to 30 cycles | at least 60 B/cycle | 62.4 B/cycle | `make coverage`, load_bw |
-| double-buffered load and compute loop | none (figure only) | 50.4% array busy, 32.2 B/cycle | `make coverage`, dbuf_stream |
-| tests | all pass | 113 of 113 (9 unit testbenches in 11 runs, with tb_arr and tb_res also at 2x2, and 102 top-level runs) | `make coverage` |
-| lines of rtl/ with a coverage point | at least 90% | 100.0% (1,034 of 1,034) with the two listed exclusions | `make coverage` |
-| branches of rtl/ | at least 90% | 100.0% (352 of 352) with the two listed exclusions | `make coverage` |
-| cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` |
-| proof tasks and harness simulations | all pass | 26 of 26 (24 tasks, 2 harness simulations) | `make formal` |
-| mutants | every row killed, at most two waived | 35 killed and 1 waived (m28, proved equivalent) of 36 rows | `make mutants` |
-| .ci/run wall time | about 30 minutes | 44 min 44 s, beside the detailed routing of mxu_res_4 and a gate-level synthesis | `.ci/run` |
-| worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` |
-| cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops) | `make synth` |
-| 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` |
-| cells, 4x4 netlist | none | 235,015 (32 RAM black boxes) | `make gl` |
+| figure | target | measured | measured by | run |
+|---|---|---|---|---|
+| MMA issue to last C row readable by a STORE or READC | at most 22 cycles | 22 cycles in INT8, INT4, E4M3 and E5M2 | `make coverage`, latency_22 | last .ci/run |
+| array busy, 512-op random MMA mix on preloaded tiles | at least 97% | 100.0% | `make coverage`, busy_97 | last .ci/run |
+| back-to-back MMAs on one C, every format pair | every 16 cycles | 16 cycles | `make coverage`, b2b_same_c | last .ci/run |
+| back-to-back MMAs on different C tiles, drains reusing the drain registers | every 16 cycles | 16 cycles in every format | `make coverage`, drain_reuse | last .ci/run |
+| tile load bandwidth, LSU latency uniform 4 to 30 cycles | at least 60 B/cycle | 62.4 B/cycle | `make coverage`, load_bw | last .ci/run |
+| double-buffered load and compute loop | none (figure only) | 50.4% array busy, 32.2 B/cycle | `make coverage`, dbuf_stream | last .ci/run |
+| tests | all pass | 113 of 113 (9 unit testbenches in 11 runs, with tb_arr and tb_res also at 2x2, and 102 top-level runs) | `make coverage` | last .ci/run |
+| lines of rtl/ with a coverage point | at least 90% | 100.0% (1,034 of 1,034) with the two listed exclusions | `make coverage` | last .ci/run |
+| branches of rtl/ | at least 90% | 100.0% (352 of 352) with the two listed exclusions | `make coverage` | last .ci/run |
+| cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` | last .ci/run |
+| proof tasks and harness simulations | all pass | 26 of 26 (24 tasks, 2 harness simulations) | `make formal` | last .ci/run |
+| mutants | every row killed, at most two waived | 35 killed and 1 waived (m28, proved equivalent) of 36 rows | `make mutants` | last .ci/run |
+| .ci/run wall time | about 30 minutes | 44 min 44 s, beside the detailed routing of mxu_res_4 and a gate-level synthesis | `.ci/run` | last .ci/run |
+| worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` | last make synth |
+| cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops) | `make synth` | last make synth |
+| 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` | this tree |
+| cells, 4x4 netlist | none | 235,015 (32 RAM black boxes) | `make gl` | this tree |
 
-That .ci/run, on a clean clone with an empty HOME, printed 179 passed, 0 failed. Its Python
-refused pip installs (an externally managed system Python), so the script put numpy and ml-dtypes
-in a virtual environment under build/. It ran on 8 cores beside the detailed routing of mxu_res_4
-(three threads), a gate-level synthesis and the test builds of other work, with at most two
-top-level testbench builds at once, and it took 44 min 44 s, past the half hour. Its longest step
-was the full-size top-level build with coverage (2,233 s, against 1,027 s on a quiet machine two
-runs before). The checker loops of tb_arr and the row and column loops of tb_res are kept rolled,
-because unrolled they made one C++ function that took 16 of the 17 minutes of the tb_arr build in
-an earlier run.
+That .ci/run, on a clean clone with an empty HOME, printed 179 passed, 0 failed: lint, elab, the
+line and branch check, the cover point check, 113 test runs, 26 proof items and 36 mutants. Its
+Python refused pip installs (an externally managed system Python), so the script put numpy and
+ml-dtypes in a virtual environment under build/. It ran on 8 cores beside the detailed routing of
+mxu_res_4 (three threads), a gate-level synthesis and the test builds of other work, with at most
+two top-level testbench builds at once, and it took 44 min 44 s, past the half hour. Its longest
+step was the full-size top-level build with coverage (2,233 s, against 1,027 s on a quiet machine
+two runs before). The checker loops of tb_arr and the row and column loops of tb_res are kept
+rolled, because unrolled they made one C++ function that took 16 of the 17 minutes of the tb_arr
+build in an earlier run.
 
 `make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed in
 their own runs and stand in the block run as timing models. Its first run on the drain design
@@ -135,7 +138,8 @@ state. Thirteen of the top-level runs are constrained-random tests (crand_*), wh
 tile images and the behaviour of the core and LSU models from classes with constraints. Verilator
 places coverage points only in procedural code, so continuous assignments (most of the array
 wiring and of the input tile file) are not measured. The two exclusions and their reasons are in
-dv/tests/coverage_exclusions.txt, and the two waived cover bins in dv/tests/cover_waivers.txt.
+dv/tests/coverage_exclusions.txt. The one line of dv/tests/cover_waivers.txt waives the two E4M3
+infinity bins (A and B operands), because E4M3 has no infinity.
 
 `make formal` proves at a 2x2 array with 2 K pairs a step and 16 steps. The carry-save pair of every
 cell equals the product sum modulo 2^32 in INT8 and INT4, and the placed product sum modulo 2^WIN_W
@@ -400,14 +404,17 @@ The block has these open items. No test in the suite fails, and the known-issues
   fast-corner mean (108 ps in mxu_ldst). Input hold at the fast corner and output hold at the slow
   corner are then lenient by that gap. A latency per corner needs a constraint mode per corner,
   which the stock flow does not set up.
-- The formal and mutant targets have wall-clock limits (1,200 s a proof task, 480 s a mutant
-  run), so on a machine busy with other jobs they can fail a run that passes alone. In the last
+- The formal and mutant targets have wall-clock limits (1,200 s an array proof task, 900 s a
+  sequencer proof task and 480 s a mutant run), so on a machine busy with other jobs they can fail
+  a run that passes alone. In the last
   .ci/run the slowest proof task (drain0) took 988 s.
 - STATUS read through a CSRR always shows busy set and freeze clear, because a CSRR waits for every
   older op and is in flight itself (Registers in the interface document). Only its queue count
   carries information, and there is no other way to read the register.
 - The top-level testbench builds only at the full size, because it takes the array size from
-  mxu_pkg. The 4x4 and 2x2 builds are covered by the unit testbenches, lint, elab and the proofs.
+  mxu_pkg. At 4x4 and 2x2 the design is checked only by lint and elab, by tb_arr and tb_res (at
+  2x2 in every `make test`, and at 4x4 in `make mutants`), by the proofs at 2x2 and smaller, and
+  by `make gl` at 4x4.
 - The interface document does not say what o_idle shows in reset (it keeps its value for the
   first reset cycle and is high from the second), whether a one-cycle reset is allowed (the
   reset tests use it and pass), that i_flush is ignored in reset, or whether the rows of a STORE
