@@ -88,8 +88,10 @@ Sizes and results
      - 48,957
      - about 1 s
 
-Both models pass in ``make model``, which gives the figures above. Compiling the generated C takes
-longer than the checks themselves.
+Both models pass in ``make model``, which gives the figures above. We ran it on this tree with
+Rumur 2025.02.02 from the Debian package. Both models passed with the state counts above, and each
+of the nine rejected rules (five in the message model, four in the pipeline model) gave a
+counterexample. The whole target took 86 s, most of it in compiling the generated C.
 
 The slot is five cycles because that is the smallest at which the read-busy rule matters. A LOAD's
 first row write comes three cycles after its issue (request, response, write), so with a shorter
