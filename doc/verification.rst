@@ -894,18 +894,19 @@ after the last. In dbuf_stream the LOAD of the next A tile may only start at t+1
 last read it, and it must complete before the next MMA on that tile, so two buffers hold the array
 near half busy.
 
-The figures above come from ``make coverage`` in the last ``.ci/run``, after the operand
-registers moved into ``mxu_arr`` and the row copies of the gating enable were added, in which
-all 113 runs passed, the four reset_mma runs and the cycle comparison of fp_gating among them. At their listed seeds, crand_fault_flush,
-crand_reset and crand_status draw the same configurations and ops as before their fault and
-flush bounds moved into ``crand_test``.
+The figures above come from ``make coverage`` in the last ``.ci/run``, after the operand registers
+moved into ``mxu_arr`` and the row copies of the gating enable were added, in which all 113 runs
+passed, the four reset_mma runs and the cycle comparison of fp_gating among them. At their listed
+seeds, crand_fault_flush, crand_reset and crand_status draw the same configurations and ops as
+before their fault and flush bounds moved into ``crand_test``.
 
 review_gating, review_c_port and review_mem_pass, and the B-side cases of ``tb_arr``, were added
-after that run to cover DR-01, DR-03 and DR-05 of the design review, whose earlier tests reached
-the failing case only by chance or checked no outcome. We ran them with the test script at their
-listed seeds, and all passed, as did ``tb_arr_2`` and the tests that the review table names for
-the rows that they share. review_mem_pass gives a streamed array busy of 56.1% at its fixed LSU
-latency. They then passed in the last ``.ci/run``, and the figures above include them.
+after an earlier ``.ci/run`` to cover DR-01, DR-03 and DR-05 of the design review, whose earlier
+tests reached the failing case only by chance or checked no outcome. We first ran them with
+``dv/scripts/run_tests.sh`` at their listed seeds, and all passed, as did ``tb_arr_2`` and the tests
+that the review table names for the rows that they share. review_mem_pass gives a streamed array
+busy of 56.1% at its fixed LSU latency. They then passed in the last ``.ci/run``, and the figures
+above include them.
 
 The power-on cycle is exempt from the check that report outputs are low in reset, because no
 state exists before the first reset. Every later reset is checked from its first cycle.
