@@ -1481,8 +1481,9 @@ of the flop models, which a zero-delay run does not use. Icarus cannot parse the
      - RESULT: PASS, every op done and the unit idle 67 cycles after reset
 
 The check has been run with one reset, one MMA case and no faults or flushes. The RTL cross-check
-(``make gl GL_STEPS=rtl``, Verilator with the RTL assertions on) passes in the same 67 cycles as
-the netlist.
+(``make gl GL_STEPS=rtl``, Verilator with the RTL assertions on) passed in the same 67 cycles as
+the netlist in the run recorded when the check was added, before the operand registers moved into
+``mxu_arr``. It is not one of the default steps, and no later run of it is recorded.
 
 To make sure that the check can fail, we ran it on two planted faults, each in a copy. A copy of
 the netlist whose ``o_idle`` flop holds its own output never leaves X, and the test fails on
