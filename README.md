@@ -116,10 +116,10 @@ Python refused pip installs (an externally managed system Python), so the script
 ml-dtypes in a virtual environment under build/. It ran on 8 cores beside the detailed routing of
 mxu_res_4 (three threads), a gate-level synthesis and the test builds of other work, with at most
 two top-level testbench builds at once, and it took 44 min 44 s, past the half hour. Its longest
-step was the full-size top-level build with coverage (2,233 s, against 1,027 s on a quiet machine
-two runs before). The checker loops of tb_arr and the row and column loops of tb_res are kept
-rolled, because unrolled they made one C++ function that took 16 of the 17 minutes of the tb_arr
-build in an earlier run.
+step was the full-size top-level build with coverage (2,233 s, against 1,027 s two runs before,
+beside one layout run at low priority). The checker loops of tb_arr and the row and column loops of
+tb_res are kept rolled, because unrolled they made one C++ function that took 16 of the 17 minutes
+of the tb_arr build in an earlier run.
 
 `make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed in
 their own runs and stand in the block run as timing models. Its first run on the drain design
@@ -386,8 +386,8 @@ The block has these open items. No test in the suite fails, and the known-issues
   and the layout of mxu_arr_4 were not rerun with them, so the full-size layout has no figure for
   the new enable path, and the figures in Layout are those of the single net.
 - .ci/run took 44 min 44 s in its last run, past the half hour, beside the detailed routing of
-  mxu_res_4 and a gate-level synthesis. Two runs before, on a quieter machine and with 85 tests
-  against 113, it took 24 min 26 s.
+  mxu_res_4 and a gate-level synthesis. Two runs before, beside one layout run at low priority
+  and with 79 test runs against 113, it took 24 min 26 s.
 - No mutant run shows that the checks of the reset tests catch a fault. In reset_mem a STORE was
   cut halfway through its rows in only 3 and 1 rounds (seeds 116 and 117), and crand_reset still
   accepts the first op after a reset in any later cycle, because its random gaps and flushes can
