@@ -1384,7 +1384,8 @@ the draw and changed the spacing of the line of m36 (Verible aligns the assignme
 Some register lines are still not reached. The test enables of the operand clock gates carry the
 text of m32's line, so the draw skips them. The clock enables of those gates and the ``assign``
 lines have no operator. The reset of the op register and the load of the step control copies
-were eligible but not drawn.
+were eligible but not drawn. The per-row copies of the gating enable came after the draw and have
+no mutant either.
 
 Running
 -------
