@@ -521,14 +521,15 @@ their key words against closed forms as well. The script writes two files into `
   flags), 1,992 elements in all formats
 - ``num_mma.txt``, 32 whole-tile cases in the format of the other vector files
 
-The elements cover every mix of NaN input, infinity times zero, infinities of one or both signs
-and NaN times infinity against C of each class, exact zeros from -0 products and from cancelled
-maxima against C of +0 and -0, sums that fall exactly half a unit from an FP32 value and just off
-it, C at a power of two or one unit below it with a sum that crosses the binade edge, a sum of a
-power of two and half a unit with a C wholly below the rounding point, C at the largest finite
-and the smallest normal and subnormal values, random rows, and INT8 and INT4 extremes in every
-signedness against C next to 2^31. ``gen_num_cases.py --check`` recomputes any vector file, and
-it agrees with every case of the four MMA vector files of ``gen_cases.py``.
+The elements cover every mix of NaN input, infinity times zero, infinities of one or both signs and
+NaN times infinity against C of each class, exact zeros from -0 products and from cancelled maxima
+against C of +0 and -0, sums that fall exactly half a unit from an FP32 value and just off it, C at
+a power of two or one unit below it with a sum that crosses the binade edge, a sum of a power of two
+and half a unit with a C wholly below the rounding point, C at the largest finite and the smallest
+normal and subnormal values, random rows, and INT8 and INT4 extremes in every signedness against C
+next to 2^31. ``gen_num_cases.py --check`` recomputes any vector file. On this tree it agreed with
+every case of the four MMA vector files of ``gen_cases.py`` (75 cases) and of ``num_mma.txt`` (32
+cases), and the script run with its defaults wrote both of its files again byte for byte.
 
 .. list-table::
    :header-rows: 1
@@ -722,18 +723,21 @@ with a row pair, and its result stage has one empty half.
      - ``mxu_pkg`` for every field of the register header, and the header for the values read
        after reset
 
-The vector files in ``dv/tests/cases`` are written by ``dv/scripts/gen_cases.py``. It computes the
-INT results as NumPy integer matrix products, and the FP results by decoding FP8 with ml-dtypes,
-summing every product and C exactly in Python fractions and rounding once to FP32. ``tb_model``
-checks the reference model against every case, and ``fp_vectors`` runs every case through the
-unit and compares the stored C and FFLAGS with the file. Among the FP cases in both formats are
-maxima that cancel to an exact zero against C of +0, -0 and nonzero values (``max_cancel_exact``
-and ``max_cancel_zero_c``), C at the largest finite FP32 value of either sign under a sum that
-nearly cancels (``c_near_overflow`` and ``largest_sum_largest_c``), and a sum half a unit above
-an FP32 value, which a subnormal C of either sign must round up or down (``tie_broken_by_c``).
-The E4M3 file also takes every value of the top binade (S.1111.000 to S.1111.110) times zero and
-times one, which must give zero products and finite sums with no flag, because E4M3 has no
-infinity (``e4m3_top_binade_finite``).
+The four MMA vector files in ``dv/tests/cases`` (``mma_int8.txt``, ``mma_int4.txt``,
+``mma_e4m3.txt`` and ``mma_e5m2.txt``) are written by ``dv/scripts/gen_cases.py``, and the
+result-lane vectors of ``tb_res_lane`` (``res_lane_directed.txt`` and ``res_lane_random.txt``) by
+``dv/scripts/gen_res_lane.py``. Each file names its generator in its first line. gen_cases.py
+computes the INT results as NumPy integer matrix products, and the FP results by decoding FP8 with
+ml-dtypes, summing every product and C exactly in Python fractions and rounding once to FP32.
+``tb_model`` checks the reference model against every case of the four MMA files, and ``fp_vectors``
+runs every case through the unit and compares the stored C and FFLAGS with the file. Among the FP
+cases in both formats are maxima that cancel to an exact zero against C of +0, -0 and nonzero values
+(``max_cancel_exact`` and ``max_cancel_zero_c``), C at the largest finite FP32 value of either sign
+under a sum that nearly cancels (``c_near_overflow`` and ``largest_sum_largest_c``), and a sum half
+a unit above an FP32 value, which a subnormal C of either sign must round up or down
+(``tie_broken_by_c``). The E4M3 file also takes every value of the top binade (S.1111.000 to
+S.1111.110) times zero and times one, which must give zero products and finite sums with no flag,
+because E4M3 has no infinity (``e4m3_top_binade_finite``).
 
 The unit testbenches carry directed drain cases:
 
