@@ -726,15 +726,16 @@ with a row pair, and its result stage has one empty half.
 The four MMA vector files in ``dv/tests/cases`` (``mma_int8.txt``, ``mma_int4.txt``,
 ``mma_e4m3.txt`` and ``mma_e5m2.txt``) are written by ``dv/scripts/gen_cases.py``, and the
 result-lane vectors of ``tb_res_lane`` (``res_lane_directed.txt`` and ``res_lane_random.txt``) by
-``dv/scripts/gen_res_lane.py``. Each file names its generator in its first line. gen_cases.py
-computes the INT results as NumPy integer matrix products, and the FP results by decoding FP8 with
-ml-dtypes, summing every product and C exactly in Python fractions and rounding once to FP32.
-``tb_model`` checks the reference model against every case of the four MMA files, and ``fp_vectors``
-runs every case through the unit and compares the stored C and FFLAGS with the file. Among the FP
-cases in both formats are maxima that cancel to an exact zero against C of +0, -0 and nonzero values
-(``max_cancel_exact`` and ``max_cancel_zero_c``), C at the largest finite FP32 value of either sign
-under a sum that nearly cancels (``c_near_overflow`` and ``largest_sum_largest_c``), and a sum half
-a unit above an FP32 value, which a subnormal C of either sign must round up or down
+``dv/scripts/gen_res_lane.py``. Each file names its generator in its first line, and on this tree
+both scripts, run with their defaults, wrote every one of these files again byte for byte.
+gen_cases.py computes the INT results as NumPy integer matrix products, and the FP results by
+decoding FP8 with ml-dtypes, summing every product and C exactly in Python fractions and rounding
+once to FP32. ``tb_model`` checks the reference model against every case of the four MMA files, and
+``fp_vectors`` runs every case through the unit and compares the stored C and FFLAGS with the file.
+Among the FP cases in both formats are maxima that cancel to an exact zero against C of +0, -0 and
+nonzero values (``max_cancel_exact`` and ``max_cancel_zero_c``), C at the largest finite FP32 value
+of either sign under a sum that nearly cancels (``c_near_overflow`` and ``largest_sum_largest_c``),
+and a sum half a unit above an FP32 value, which a subnormal C of either sign must round up or down
 (``tie_broken_by_c``). The E4M3 file also takes every value of the top binade (S.1111.000 to
 S.1111.110) times zero and times one, which must give zero products and finite sums with no flag,
 because E4M3 has no infinity (``e4m3_top_binade_finite``).
