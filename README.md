@@ -196,7 +196,9 @@ on the tree of the layout below (before the per-row copies of the gating enable)
 227,279 cells in 1,493 s.
 `make gl GL_STEPS=rtl` runs the same testbench on the RTL in Verilator.
 
-`make model` checks the two Murphi models of the memory-port protocol.
+`make model` checks the two Murphi models of the memory-port protocol. It passed on this tree
+(86 s), with the state counts of the Sizes and results section of the Memory-port protocol models,
+and each of its nine rejected rules gave a counterexample.
 
 ## Layout
 
