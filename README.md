@@ -88,7 +88,7 @@ these three.
 The targets are those of the specification. Each figure names the target that measured it and
 the run in which it did. The last `.ci/run` ran `make ci`, in which `make coverage` runs the tests.
 The last `make synth` ran after the operand registers moved into mxu_arr, on the tree before the
-per-row copies of the gating enable. `make gl` ran on this tree.
+per-row copies of the gating enable. `make gl` and `make model` ran on this tree.
 
 | figure | target | measured | measured by | run |
 |---|---|---|---|---|
@@ -109,6 +109,7 @@ per-row copies of the gating enable. `make gl` ran on this tree.
 | cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops) | `make synth` | last make synth |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` | this tree |
 | cells, 4x4 netlist | none | 235,015 (32 RAM black boxes) | `make gl` | this tree |
+| Murphi models of the memory port | pass, every rejected rule caught | pass (31,604 and 48,957 states), 9 of 9 rejected rules caught | `make model` | this tree |
 
 That .ci/run, on a clean clone with an empty HOME, printed 179 passed, 0 failed: lint, elab, the
 line and branch check, the cover point check, 113 test runs, 26 proof items and 36 mutants. Its
