@@ -409,8 +409,7 @@ The block has these open items. No test in the suite fails, and the known-issues
   which the stock flow does not set up.
 - The formal and mutant targets have wall-clock limits (1,200 s an array proof task, 900 s a
   sequencer proof task and 480 s a mutant run), so on a machine busy with other jobs they can fail
-  a run that passes alone. In the last
-  .ci/run the slowest proof task (drain0) took 988 s.
+  a run that passes alone. In the last .ci/run the slowest proof task (drain0) took 988 s.
 - STATUS read through a CSRR always shows busy set and freeze clear, because a CSRR waits for every
   older op and is in flight itself (Registers in the interface document). Only its queue count
   carries information, and there is no other way to read the register.
