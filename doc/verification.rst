@@ -927,6 +927,13 @@ The reset tests reset_sweep_long, the four reset_cut tests and reset_mem at seed
 first run with the 12 earlier reset runs in one build without coverage, and all 19 passed. They
 then passed in the last ``.ci/run``, and the figures above count them.
 
+After the last ``.ci/run`` a helper that requires the model to know every row of a tile moved
+from the corner, meet, num and review test files into the base test. On this tree we built the
+top-level testbench without coverage and ran the 21 runs of those four files at their listed
+seeds, with ``tb_regs``, through ``JOBS=2 bash dv/scripts/run_tests.sh build/test`` and the run
+names. All 22 passed. The other runs of the test list and ``make coverage`` have not run on this
+tree, so the figures above are those of the tree before the change.
+
 Line and branch coverage
 ------------------------
 

@@ -122,6 +122,13 @@ beside one layout run at low priority). The checker loops of tb_arr and the row 
 tb_res are kept rolled, because unrolled they made one C++ function that took 16 of the 17 minutes
 of the tb_arr build in an earlier run.
 
+After that run, a helper that requires the model to know every row of a tile moved from the
+corner, meet, num and review test files into the base test, and nothing else changed but the
+documents. On this tree we built the top-level testbench without coverage and ran the 21 runs of
+those four files at their listed seeds and tb_regs
+(`JOBS=2 bash dv/scripts/run_tests.sh build/test` with the run names), and all 22 passed. The other
+runs of the test list, `make coverage` and `make ci` have not run on this tree.
+
 `make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed in
 their own runs and stand in the block run as timing models. Its first run on the drain design
 missed by 97.0 ps on the lane valid of mxu_res, one gate that drove all 128 lanes from the drain
