@@ -2,10 +2,10 @@ Abiul-MXU verification plan
 ===========================
 
 We check the unit at its ports against a transaction-level reference model, written from the
-interface specification without reference to the RTL. The top-level testbench is class-based
+interface document without reference to the RTL. The top-level testbench is class-based
 SystemVerilog run in Verilator, with no UVM. Expected values come only from the model or from the
-rules of the interface specification. The hardest units also have testbenches of their own,
-listed under Unit testbenches.
+rules of the interface document. The hardest units also have testbenches of their own, listed under
+Unit testbenches.
 
 Testbench
 ---------
@@ -80,13 +80,13 @@ calls as before.
        flush rate
      - nothing
 
-Each mix in ``mxu_tb_item`` is a roll from 0 to 99, drawn with ``$urandom`` in ``pre_randomize``
-and cut by percentages that a test can change. In a standalone run of 500 draws in Verilator
-5.052 on a loaded machine, a call took about 150 ms with the rolls as rand fields and about 6 ms
-with them drawn this way, and the rand rolls also skewed the mix. Each mix lives in its
-own constraint block, and a test that constrains a field inline must turn that block off with
-``constraint_mode(0)``, because the two would contradict each other and the call would fail. A
-failed call fails the test.
+Each mix in ``mxu_tb_item`` is a roll from 0 to 99, drawn with ``$urandom`` in ``pre_randomize`` and
+cut by percentages that a test can change. In a standalone bench of 500 draws in Verilator 5.052 on
+a loaded machine, which is not kept in the tree, a call took about 150 ms with the rolls as rand
+fields and about 6 ms with them drawn this way, and the rand rolls also skewed the mix. Each mix
+lives in its own constraint block, and a test that constrains a field inline must turn that block
+off with ``constraint_mode(0)``, because the two would contradict each other and the call would
+fail. A failed call fails the test.
 
 .. list-table::
    :header-rows: 1
@@ -169,7 +169,7 @@ Checks made in every test
    :header-rows: 1
 
    * - Check
-     - Rule of the interface specification
+     - Rule of the interface document
    * - each issue names the oldest accepted op that has not issued, and a flushed op never issues
      - in-order issue, flush
    * - every READC and CSRR result arrives in t+1 with its id and the model's data
@@ -522,27 +522,27 @@ model knows every word it compares.
 Arithmetic tests
 ~~~~~~~~~~~~~~~~
 
-The num tests aim at the corners of the Arithmetic section of the interface specification. The
-expected values of num_model and num_vectors come from ``dv/scripts/gen_num_cases.py``, another
-implementation of that section, written apart from both the reference model and
-``gen_cases.py``. It decodes FP8 and FP32 from their bit fields alone, without ml-dtypes, sums the
-products and C exactly in Python fractions and rounds once to nearest even with its own rounding
-code. The other num tests compare the unit with the model, whose dot products num_model checks
-against the script, and check their key words against closed forms as well. The script writes two
-files into ``dv/tests/cases``:
+The num tests aim at the corners of the Arithmetic section of the interface document. The expected
+values of num_model and num_vectors come from ``dv/scripts/gen_num_cases.py``, another
+implementation of that section, written apart from both the reference model and ``gen_cases.py``. It
+decodes FP8 and FP32 from their bit fields alone, without ml-dtypes, sums the products and C exactly
+in Python fractions and rounds once to nearest even with its own rounding code. The other num tests
+compare the unit with the model, whose dot products num_model checks against the script, and check
+their key words against closed forms as well. The script writes two files into ``dv/tests/cases``:
 
 - ``num_elements.txt``, one output element a line (A row, B row, C word, expected word and
   flags), 1,992 elements in all formats
 - ``num_mma.txt``, 32 whole-tile cases in the format of the other vector files
 
-The elements cover every mix of NaN input, infinity times zero, infinities of one or both signs
-and NaN times infinity against C of each class, exact zeros from -0 products and from cancelled
-maxima against C of +0 and -0, sums that fall exactly half a unit from an FP32 value and just off
-it, C at a power of two or one unit below it with a sum that crosses the binade edge, a sum of a
-power of two and half a unit with a C wholly below the rounding point, C at the largest finite
-and the smallest normal and subnormal values, random rows, and INT8 and INT4 extremes in every
-signedness against C next to 2^31. ``gen_num_cases.py --check`` recomputes any vector file, and
-it agrees with every case of the four MMA vector files of ``gen_cases.py``.
+The elements cover every mix of NaN input, infinity times zero, infinities of one or both signs and
+NaN times infinity against C of each class, exact zeros from -0 products and from cancelled maxima
+against C of +0 and -0, sums that fall exactly half a unit from an FP32 value and just off it, C at
+a power of two or one unit below it with a sum that crosses the binade edge, a sum of a power of two
+and half a unit with a C wholly below the rounding point, C at the largest finite and the smallest
+normal and subnormal values, random rows, and INT8 and INT4 extremes in every signedness against C
+next to 2^31. ``gen_num_cases.py --check`` recomputes any vector file. On this tree it agreed with
+every case of the four MMA vector files of ``gen_cases.py`` (75 cases) and of ``num_mma.txt`` (32
+cases), and the script run with its defaults wrote both of its files again byte for byte.
 
 .. list-table::
    :header-rows: 1
@@ -604,7 +604,7 @@ The hazard tests place ops in the cycles where the issue rules meet: the cycle i
 fills or empties, the end of a drain, the cycle of a fault response, the cycle after the flush that
 ends a freeze, and long stalls of the LSU port. They use the core and LSU models, the scoreboard and
 the reference model as they stand. Besides them, each test runs a rule monitor
-(``hazard_rules``) that applies these rules of the interface specification in every cycle:
+(``hazard_rules``) that applies these rules of the interface document in every cycle:
 
 - ``o_uop_ready`` is low only when 8 ops were queued at the start of the cycle.
 - At most four LOADs and STOREs are issued and not reported done, one for each context.
@@ -906,18 +906,22 @@ with a row pair, and its result stage has one empty half.
      - ``mxu_pkg`` for every field of the register header, and the header for the values read
        after reset
 
-The vector files in ``dv/tests/cases`` are written by ``dv/scripts/gen_cases.py``. It computes the
-INT results as NumPy integer matrix products, and the FP results by decoding FP8 with ml-dtypes,
-summing every product and C exactly in Python fractions and rounding once to FP32. ``tb_model``
-checks the reference model against every case, and ``fp_vectors`` runs every case through the
-unit and compares the stored C and FFLAGS with the file. Among the FP cases in both formats are
-maxima that cancel to an exact zero against C of +0, -0 and nonzero values (``max_cancel_exact``
-and ``max_cancel_zero_c``), C at the largest finite FP32 value of either sign under a sum that
-nearly cancels (``c_near_overflow`` and ``largest_sum_largest_c``), and a sum half a unit above
-an FP32 value, which a subnormal C of either sign must round up or down (``tie_broken_by_c``).
-The E4M3 file also takes every value of the top binade (S.1111.000 to S.1111.110) times zero and
-times one, which must give zero products and finite sums with no flag, because E4M3 has no
-infinity (``e4m3_top_binade_finite``).
+The four MMA vector files in ``dv/tests/cases`` (``mma_int8.txt``, ``mma_int4.txt``,
+``mma_e4m3.txt`` and ``mma_e5m2.txt``) are written by ``dv/scripts/gen_cases.py``, and the
+result-lane vectors of ``tb_res_lane`` (``res_lane_directed.txt`` and ``res_lane_random.txt``) by
+``dv/scripts/gen_res_lane.py``. Each file names its generator in its first line, and on this tree
+both scripts, run with their defaults, wrote every one of these files again byte for byte.
+gen_cases.py computes the INT results as NumPy integer matrix products, and the FP results by
+decoding FP8 with ml-dtypes, summing every product and C exactly in Python fractions and rounding
+once to FP32. ``tb_model`` checks the reference model against every case of the four MMA files, and
+``fp_vectors`` runs every case through the unit and compares the stored C and FFLAGS with the file.
+Among the FP cases in both formats are maxima that cancel to an exact zero against C of +0, -0 and
+nonzero values (``max_cancel_exact`` and ``max_cancel_zero_c``), C at the largest finite FP32 value
+of either sign under a sum that nearly cancels (``c_near_overflow`` and ``largest_sum_largest_c``),
+and a sum half a unit above an FP32 value, which a subnormal C of either sign must round up or down
+(``tie_broken_by_c``). The E4M3 file also takes every value of the top binade (S.1111.000 to
+S.1111.110) times zero and times one, which must give zero products and finite sums with no flag,
+because E4M3 has no infinity (``e4m3_top_binade_finite``).
 
 The unit testbenches carry directed drain cases:
 
@@ -1047,10 +1051,12 @@ Results
 -------
 
 The last ``.ci/run`` (``make ci``, in which ``make coverage`` runs the tests) ran the 9 unit
-testbenches in 11 runs and the 102 top-level runs of the test list at their listed seeds, built
-with line and user coverage, eight at a time. Every run passed, and the known-issues list is
-empty. ``dv/scripts/cover_points.py`` read the 102 top-level data files and found 194 bins, of
-which 192 were hit and 2 are waived (E4M3 has no infinity). The figures below come from that run.
+testbenches in 11 runs and the 102 top-level runs of the test list at their listed seeds, built with
+line and user coverage, on the eight job slots that the targets of ``make ci`` share. Every run
+passed, and the known-issues list is empty. ``dv/scripts/cover_points.py`` read the 102 top-level
+data files and found 194 bins, of which 192 were hit. The other 2, the E4M3 infinity bins of the A
+and B operands, are waived by the one line of ``dv/tests/cover_waivers.txt``, because E4M3 has no
+infinity. The figures below come from that run.
 
 .. list-table::
    :header-rows: 1
@@ -1076,18 +1082,19 @@ after the last. In dbuf_stream the LOAD of the next A tile may only start at t+1
 last read it, and it must complete before the next MMA on that tile, so two buffers hold the array
 near half busy.
 
-The figures above come from ``make coverage`` in the last ``.ci/run``, after the operand
-registers moved into ``mxu_arr`` and the row copies of the gating enable were added, in which
-all 113 runs passed, the four reset_mma runs and the cycle comparison of fp_gating among them. At their listed seeds, crand_fault_flush,
-crand_reset and crand_status draw the same configurations and ops as before their fault and
-flush bounds moved into ``crand_test``.
+The figures above come from ``make coverage`` in the last ``.ci/run``, after the operand registers
+moved into ``mxu_arr`` and the row copies of the gating enable were added, in which all 113 runs
+passed, the four reset_mma runs and the cycle comparison of fp_gating among them. At their listed
+seeds, crand_fault_flush, crand_reset and crand_status draw the same configurations and ops as
+before their fault and flush bounds moved into ``crand_test``.
 
 review_gating, review_c_port and review_mem_pass, and the B-side cases of ``tb_arr``, were added
-after that run to cover DR-01, DR-03 and DR-05 of the design review, whose earlier tests reached
-the failing case only by chance or checked no outcome. We ran them with the test script at their
-listed seeds, and all passed, as did ``tb_arr_2`` and the tests that the review table names for
-the rows that they share. review_mem_pass gives a streamed array busy of 56.1% at its fixed LSU
-latency. They then passed in the last ``.ci/run``, and the figures above include them.
+after an earlier ``.ci/run`` to cover DR-01, DR-03 and DR-05 of the design review, whose earlier
+tests reached the failing case only by chance or checked no outcome. We first ran them with
+``dv/scripts/run_tests.sh`` at their listed seeds, and all passed, as did ``tb_arr_2`` and the tests
+that the review table names for the rows that they share. review_mem_pass gives a streamed array
+busy of 56.1% at its fixed LSU latency. They then passed in the last ``.ci/run``, and the figures
+above include them.
 
 The power-on cycle is exempt from the check that report outputs are low in reset, because no
 state exists before the first reset. Every later reset is checked from its first cycle.
@@ -1102,6 +1109,13 @@ flushes can delay the offer.
 The reset tests reset_sweep_long, the four reset_cut tests and reset_mem at seeds 116 and 117 were
 first run with the 12 earlier reset runs in one build without coverage, and all 19 passed. They
 then passed in the last ``.ci/run``, and the figures above count them.
+
+After the last ``.ci/run`` a helper that requires the model to know every row of a tile moved
+from the corner, meet, num and review test files into the base test. On this tree we built the
+top-level testbench without coverage and ran the 21 runs of those four files at their listed
+seeds, with ``tb_regs``, through ``JOBS=2 bash dv/scripts/run_tests.sh build/test`` and the run
+names. All 22 passed. The other runs of the test list and ``make coverage`` have not run on this
+tree, so the figures above are those of the tree before the change.
 
 Line and branch coverage
 ------------------------
@@ -1384,10 +1398,15 @@ Proof list
      - all reached
      - event counts of ``tb_fv_arr``
 
-``make formal`` has 26 items: the 24 tasks of the table and the two harness simulations. The last
-full run, before the operand registers moved into mxu_arr, was made with ``FORMAL_JOBS=3`` on the
-shared 8-core machine at a load average near 10. It passed 22 of 22 in 14 min 14 s of wall time,
-and the five drain tasks took 270 to 370 seconds each.
+``make formal`` has 26 items: the 24 tasks of the table and the two harness simulations. The
+last full run was the ``make formal`` of the last ``.ci/run``, on the job slots of ``make ci``
+beside the other targets, and it passed 26 of 26. Its slowest task was drain0 at 988 s, against the
+limit of 1,200 s.
+
+The full run before it, made before the operand registers moved into mxu_arr with
+``FORMAL_JOBS=3`` on the 8-core machine beside other runs at a load average near 10, passed 22 of
+22 (20 tasks then) in 14 min 14 s of wall time, and the five drain tasks took 270 to 370 seconds
+each.
 
 After the move we ran the 20 arr tasks and both harness simulations with ``FORMAL_JOBS=2`` beside
 layout runs, at a load average near 15. All 22 items passed in 32 min 25 s of wall time. The seq
@@ -1500,7 +1519,7 @@ After the move we ran the rows of ``tb_arr`` and ``tb_fpal`` and the new rows wi
    * - m16, m22, m24, m25, m31, m32, m34, with the operand register check as well
      - 7 killed
 
-The other rows were not run after the move.
+The other rows were not run after the move until the last ``.ci/run``.
 
 Register draw
 ~~~~~~~~~~~~~
@@ -1550,12 +1569,18 @@ killed by assertions of ``mxu_arr`` itself, we also ran their planted copies wit
 ``+verilator+noassert``. The ``tb_arr`` checks then fail as well (m36 on the step control check
 after the one-cycle reset of the script, m37 and m38 on the result of the first op), and the
 unmutated bench passes with the same setting. No row survived, so no test was added and no waiver
-was used. No other row was run after the changes to the draw and run scripts.
+was used.
+
+The whole table of 36 rows then ran in the ``make mutants`` of the last ``.ci/run``, and 35 rows
+were killed and m28 was waived with its proof. The per-row copies of the gating enable came after
+the draw and changed the spacing of the line of m36 (Verible aligns the assignments of a block), so
+``dv/mutants/run.sh`` takes a run of blanks as one when it looks for the line of a row.
 
 Some register lines are still not reached. The test enables of the operand clock gates carry the
 text of m32's line, so the draw skips them. The clock enables of those gates and the ``assign``
 lines have no operator. The reset of the op register and the load of the step control copies
-were eligible but not drawn.
+were eligible but not drawn. The per-row copies of the gating enable came after the draw and have
+no mutant either.
 
 Running
 -------
@@ -1641,7 +1666,7 @@ of the flop models, which a zero-delay run does not use. Icarus cannot parse the
    :header-rows: 1
 
    * - Figure
-     - Measured by ``make gl``
+     - Measured by ``make gl`` on this tree
    * - cells of the 4x4 netlist
      - 235,015, with 32 RAM black boxes
    * - synthesis time
@@ -1652,8 +1677,9 @@ of the flop models, which a zero-delay run does not use. Icarus cannot parse the
      - RESULT: PASS, every op done and the unit idle 67 cycles after reset
 
 The check has been run with one reset, one MMA case and no faults or flushes. The RTL cross-check
-(``make gl GL_STEPS=rtl``, Verilator with the RTL assertions on) passes in the same 67 cycles as
-the netlist.
+(``make gl GL_STEPS=rtl``, Verilator with the RTL assertions on) passed in the same 67 cycles as
+the netlist in the run recorded when the check was added, before the operand registers moved into
+``mxu_arr``. It is not one of the default steps, and no later run of it is recorded.
 
 To make sure that the check can fail, we ran it on two planted faults, each in a copy. A copy of
 the netlist whose ``o_idle`` flop holds its own output never leaves X, and the test fails on
