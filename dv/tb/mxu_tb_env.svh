@@ -1,10 +1,12 @@
 class mxu_tb_env;
   virtual mxu_tb_if vif;
+  virtual mxu_tb_gate_if gate_vif;
   mxu_tb_cfg cfg;
   mxu_ref_model model;
   mxu_tb_lsu lsu;
   mxu_tb_core core;
   mxu_tb_scoreboard sb;
+  mxu_tb_gate_monitor gate;
   mxu_tb_item item;  // the last drawn micro-op
   mxu_tb_payload payload;  // the last drawn tile image
 
@@ -32,6 +34,7 @@ class mxu_tb_env;
   mem_req_t s_req;
   bit s_accepted;
   mxu_tb_op s_issued_op;
+  logic [ROWS-1:0][COLS-1:0] s_gate_open;
 
   int issue_of[int];  // program number to issue cycle
   int accept_of[int];
@@ -42,13 +45,15 @@ class mxu_tb_env;
   bit req_waiting;
   mem_req_t req_waiting_data;
 
-  function new(virtual mxu_tb_if vif);
-    this.vif = vif;
-    cfg      = new();
-    model    = new();
-    lsu      = new(cfg);
-    core     = new(cfg);
-    sb       = new(model, lsu);
+  function new(virtual mxu_tb_if vif, virtual mxu_tb_gate_if gate_vif);
+    this.vif      = vif;
+    this.gate_vif = gate_vif;
+    cfg           = new();
+    model         = new();
+    lsu           = new(cfg);
+    core          = new(cfg);
+    sb            = new(model, lsu);
+    gate          = new(model, sb);
     item     = new();
     payload  = new();
   endfunction
@@ -95,6 +100,7 @@ class mxu_tb_env;
     s_req          = vif.cb.mem_req;
     s_accepted     = 1'b0;
     s_issued_op    = null;
+    s_gate_open    = gate_vif.cb.acc_gate_open;
 
     if (trace) trace_cycle();
     if (!rst_n) begin
@@ -120,9 +126,11 @@ class mxu_tb_env;
         error($sformatf("issued id %0d is not the oldest queued op%s", s_issued_id, detail));
       end else begin
         sb.issued(s_issued_op);
+        gate.issued(s_issued_op, cycle);
         issue_of[s_issued_op.number] = cycle;
       end
     end
+    gate.sample_gates(cycle, s_gate_open);
 
     // LSU request
     if (s_req_valid) begin
@@ -193,6 +201,7 @@ class mxu_tb_env;
       // first cycle of this reset
       reset_end_cycle = -1;
       sb.reset();
+      gate.reset();
       core.reset();
       lsu.mark_stale();
       req_waiting = 1'b0;

@@ -132,6 +132,8 @@ package mxu_tb_pkg;
 
   `include "mxu_tb_scoreboard.svh"
 
+  `include "mxu_tb_gate.svh"
+
   `include "mxu_tb_env.svh"
 
   // TEST BASE

@@ -23,6 +23,24 @@ module tb_top;
 
   mxu_tb_if bus (.clk(clk));
 
+  // ACCUMULATOR CLOCK GATE PROBE
+  // The enable of every cell's gate, read through the hierarchy, because the gates change
+  // nothing at the ports.
+  logic [ROWS-1:0][COLS-1:0] acc_gate_open;
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_gate_row
+    for (genvar col = 0; col < COLS; col++) begin : g_gate_col
+      assign acc_gate_open[row][col] =
+          u_dut.u_arr.g_row[row].g_col[col].u_pe.u_acc_gate.i_en ||
+          u_dut.u_arr.g_row[row].g_col[col].u_pe.u_acc_gate.i_test_en;
+    end
+  end
+
+  mxu_tb_gate_if gate_bus (
+      .clk          (clk),
+      .acc_gate_open(acc_gate_open)
+  );
+
   mxu_top u_dut (
       .i_clk          (clk),
       .i_rst_n        (bus.rst_n),
@@ -237,7 +255,7 @@ module tb_top;
     if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 200000;
     void'($urandom(seed));
 
-    env = new(bus);
+    env = new(bus, gate_bus);
     env.trace = $test$plusargs("TRACE");
     test = make_test(env, test_name);
     if (test == null) begin
