@@ -129,6 +129,18 @@ package mxu_tb_tests_pkg;
       if (!condition) fail(message);
     endfunction
 
+    // Gate probe over the steps since the last clear of its counts. With gating off no cell
+    // may gate, and every run must clock some cell.
+    function void check_gates(string label, bit gate);
+      env.gate.check(label, env.cycle);
+      require(env.gate.cell_steps > env.gate.closed_total, $sformatf(
+              "%s: no accumulator clock ran in %0d cell steps", label, env.gate.cell_steps));
+      if (!gate) begin
+        require(env.gate.closed_total == 0 && env.gate.expected_total == 0, $sformatf(
+                "%s: %0d cell steps gated with gating off", label, env.gate.closed_total));
+      end
+    endfunction
+
     function void require_compared(int rows);
       require(
           env.sb.compared_rows >= rows, $sformatf(
@@ -535,6 +547,7 @@ package mxu_tb_tests_pkg;
     // Zero first K-slice after a non-zero op, every format, returns the issue gaps
     task gating_run(bit gate, output int gaps[$]);
       int numbers[$];
+      env.gate.clear();
       void'(env.push(mk_csrw(CSR_CFG, csr_data_t'(gate))));
       void'(env.push(mk_csrr(CSR_CFG)));
       zero_all_c();
@@ -545,6 +558,7 @@ package mxu_tb_tests_pkg;
       end
       for (int c = 0; c < 2; c++) read_all(c);
       settle();
+      check_gates($sformatf("gating %0d", gate), gate);
       gaps.delete();
       foreach (numbers[n]) begin
         if (n > 0) gaps.push_back(env.issue_of[numbers[n]] - env.issue_of[numbers[n-1]]);
@@ -555,6 +569,8 @@ package mxu_tb_tests_pkg;
       int gaps_off[$];
       int gaps_on[$];
       row_data_t rows[ROWS];
+
+      env.gate.enabled = 1'b1;
 
       // -128 x -128 across all K, signed and unsigned
       fill_tile(0, 8'h80);

@@ -303,6 +303,7 @@ package mxu_tb_fp_tests_pkg;
       void'(env.push(mk_csrw(CSR_CFG, csr_data_t'(gate))));
       for (int c = 0; c < N_C_TILES; c++) void'(env.push(mk_zero(c)));
       settle();
+      env.gate.clear();
       // A tile 5 and B tile 4 have a zero first K-slice
       foreach (FP_FMTS[f]) begin
         mmas.push_back(env.push(mk_mma(0, 6, 7, FP_FMTS[f])));
@@ -313,6 +314,7 @@ package mxu_tb_fp_tests_pkg;
       end
       for (int c = 0; c < N_C_TILES; c++) read_all(c, reads);
       settle();
+      check_gates($sformatf("gating %0d", gate), gate);
 
       start = env.issue_of.exists(mmas[0]) ? env.issue_of[mmas[0]] : env.cycle;
       foreach (mmas[n]) issues.push_back(issue_offset(mmas[n], start));
@@ -331,6 +333,7 @@ package mxu_tb_fp_tests_pkg;
       int reports_off[$];
       int reports_on[$];
 
+      env.gate.enabled = 1'b1;
       watch_results();
       foreach (rows[r]) begin
         rows[r] = fp_row(0);

@@ -527,7 +527,19 @@ package mxu_tb_num_tests_pkg;
       load_rows(N_IN_TILES, image(N_IN_TILES), c_rows);
     endfunction
 
+    // Cells of the diagonal meet their special value against 1.0 in step r, which the
+    // gating rule leaves open. Step 0 loads, so row 0 is not counted.
+    function int open_steps(fmt_e fmt);
+      int count = 0;
+      for (int r = 1; r < ROWS; r++) begin
+        if (r % 8 < 4 && mxu_tb_gate_monitor::fp_special(special_of(fmt, r), fmt)) count++;
+      end
+      return count;
+    endfunction
+
     task run_pass(fmt_e fmt, bit gate, ref int reads[$], output int flags);
+      string label = $sformatf("%s gating %0d", fmt.name(), gate);
+      env.gate.clear();
       void'(env.push(mk_csrw(CSR_CFG, csr_data_t'(gate))));
       void'(env.push(mk_csrw(CSR_FFLAGS, '0)));
       load_operands(fmt);
@@ -535,7 +547,17 @@ package mxu_tb_num_tests_pkg;
       for (int r = 0; r < ROWS; r++) read_row_of(0, r, reads);
       flags = env.push(mk_csrr(CSR_FFLAGS));
       settle();
-      require_c_known(0, $sformatf("%s gating %0d", fmt.name(), gate));
+      require_c_known(0, label);
+
+      // B row c is zero outside K-slice c, so with gating on a cell gates in every other step.
+      check_gates(label, gate);
+      if (gate) begin
+        require(env.gate.expected_total >= (STEPS - 2) * ROWS * COLS, $sformatf(
+                "%s: only %0d cell steps were due to be gated", label, env.gate.expected_total));
+      end
+      require(env.gate.no_rule_steps == (gate ? open_steps(fmt) : 0), $sformatf(
+              "%s: %0d cell steps left to no rule, %0d expected", label, env.gate.no_rule_steps,
+              gate ? open_steps(fmt) : 0));
     endtask
 
     function void read_row_of(int c, int r, ref int numbers[$]);
@@ -543,6 +565,7 @@ package mxu_tb_num_tests_pkg;
     endfunction
 
     task body();
+      env.gate.enabled = 1'b1;
       watch_results();
       foreach (FP_FMTS[f]) begin
         int reads_off[$];

@@ -143,6 +143,7 @@ package mxu_tb_review_tests_pkg;
       int start;
       void'(env.push(mk_csrw(CSR_CFG, csr_data_t'(gate))));
       settle();
+      env.gate.clear();
       foreach (ALL_FMTS[f]) begin
         fmt_e fmt = ALL_FMTS[f];
         bit   fp = fmt == FMT_E4M3 || fmt == FMT_E5M2;
@@ -176,6 +177,10 @@ package mxu_tb_review_tests_pkg;
       end
       settle();
 
+      // The A zero and B zero cases leave steps 1 to 15 with nothing to add.
+      check_gates($sformatf("gating %0d", gate), gate);
+      if (gate) require(env.gate.expected_total > 0, "gating on: no step was due to be gated");
+
       start = env.issue_of.exists(mmas[0]) ? env.issue_of[mmas[0]] : env.cycle;
       foreach (mmas[n]) issues.push_back(issue_offset(mmas[n], start));
       foreach (reads[n]) issues.push_back(issue_offset(reads[n], start));
@@ -191,6 +196,7 @@ package mxu_tb_review_tests_pkg;
       int reports_on[$];
 
       start();
+      env.gate.enabled = 1'b1;
       for (int image_set = 0; image_set <= FP_SET; image_set += FP_SET) begin
         for (int kind = 0; kind < 4; kind++) begin
           row_data_t rows[ROWS];
