@@ -186,16 +186,18 @@ class mxu_tb_gate_monitor;
   endfunction
 
   function void mismatch(step_plan_t plan, int r, int c, string seen, string want);
+    string detail = "gating off";
+    if (plan.gate) detail = "gating on";
+    if (plan.load) detail = {detail, ", step 0 of a chain"};
     sb.error($sformatf(
-             "op %0d step %0d, cell (%0d, %0d): clock gate %s, expected %s (gating %s%s)",
+             "op %0d step %0d, cell (%0d, %0d): clock gate %s, expected %s (%s)",
              plan.number,
              plan.step,
              r,
              c,
              seen,
              want,
-             plan.gate ? "on" : "off",
-             plan.load ? ", step 0 of a chain" : ""
+             detail
              ));
   endfunction
 
