@@ -40,8 +40,9 @@ First review
        clocked in every FP step.
      - ``int_corners`` and ``fp_gating`` (zero first slice of A, gating on and off),
        ``review_gating`` (zero first slice of B, of both and an all-zero A or B, every format,
-       gating on and off), ``tb_arr`` (gated and ungated arrays compared every cycle, with the
-       same cases on the B side)
+       gating on and off), the gate probe of these three tests, which requires the accumulator
+       clock of every cell in step 0 of every chain, ``tb_arr`` (gated and ungated arrays
+       compared every cycle, with the same cases on the B side)
    * - DR-02
      - Two MMAs on one C. A rule that waits for the older write to finish holds the second until
        t+22, six idle cycles each time, and a random mix falls below 97% busy.

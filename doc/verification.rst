@@ -53,6 +53,8 @@ as a second thread that pushes micro-ops and waits on the loop.
   calls it once a cycle with the port samples. Hazard waits are derived by applying the issue
   rules of the specification to the ops seen at the ports, and FP classes and flags come from the
   model's tiles. No RTL signal is read.
+- The gate probe in ``tb_top`` is the one place where the top-level testbench reads inside the
+  unit. It is described under Clock gate probe.
 
 Stimulus classes
 ~~~~~~~~~~~~~~~~
@@ -203,6 +205,96 @@ Checks made in every test
    * - no ready, request or report during reset, and no request before ``i_mem_idle`` was seen
      - reset
 
+Clock gate probe
+~~~~~~~~~~~~~~~~
+
+Gating changes no result and no cycle, so the ports cannot show it. ``tb_top`` therefore reads the
+enable of the accumulator clock gate of every cell (``i_en`` or ``i_test_en`` of ``u_acc_gate`` in
+each ``mxu_pe``) through the hierarchy, and a second interface, ``mxu_tb_gate_if``, samples the 256
+enables just before every clock edge, as the port interface does. A gate is closed in a cycle when
+its enable is low at the edge that ends the cycle. Nothing is added to the RTL for the probe.
+
+The monitor ``mxu_tb_gate_monitor`` works out the gate of every cell in every step when an MMA is
+reported issued, from the model's A and B tiles and CFG, and never from the unit. The rule comes
+from the Arithmetic section of the specification and the CFG register of the interface document:
+
+- With GATE_EN clear, every cell is clocked in every step.
+- With GATE_EN set, a cell is gated in a step that adds nothing, where every product of the
+  step has a zero operand (an INT8 byte or INT4 element of value zero, or an FP8 +0 or -0). A
+  zero Booth digit isolates its row, and DR-01 of the design review counts a zero K-slice of A as
+  one with only zero digits, so a zero in either operand gates. A product of two nonzero operands
+  keeps the clock running, even when the sum of the step cancels.
+- Step 0 of a chain is always clocked. An INT op that issues exactly 16 cycles after an INT op of
+  the same format on the same C continues that chain (Accumulator chains), and every other MMA
+  starts one.
+- Step s of an MMA issued in t runs in t+2+s (Array pipeline and slots), so the sample at the edge
+  that ends t+2+s is compared.
+- A CSRW of CFG reaches the gates before the first step of any op behind it, so the CFG of the
+  model at the MMA's issue applies to all of its steps.
+
+The specification does not say what a NaN or infinity enters the array as. A step whose products
+are all zero except ones that pair such a value with a nonzero operand is therefore left
+unchecked and only counted. The same holds for a byte that the model does not know.
+
+Every sample of a step is compared cell by cell, and the first cell that is closed where it should
+be open, and the first that is open where it should be closed, each fail the test. The monitor
+also counts, per cell, the steps in which the gate was closed and the steps in which the rule
+closes it, and the pass summary requires the two counts to agree for all 256 cells and prints
+them. The tests turn the probe on and read its counts per pass:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Required of each pass, besides the cell-by-cell comparison
+   * - fp_gating, int_corners, review_gating, num_gating
+     - some step of some cell was clocked. With gating off no cell was gated and none was due
+   * - review_gating
+     - with gating on some cell step was due to be gated (the A zero and B zero cases)
+   * - num_gating
+     - with gating on at least 14 x 256 cell steps were due to be gated, and the unchecked steps
+       are exactly the diagonal cells whose A holds a NaN or infinity in their own step (3 in
+       E4M3 and 5 in E5M2)
+
+The four tests keep their comparisons of results and cycles between gating off and on.
+
+To show that the check can fail, we planted a deliberate test bug in a copy of the tree, never in
+the product. In the copy, the ``i_gate_en`` connection of the cells in ``mxu_arr`` is tied high
+for PE row 0 and low for PE row 1. The row copies of the enable are untouched, so the assertion
+``a_row_gate_en`` does not fire, and no result or cycle changes. We built the copy with the test
+script and ran the four tests at their listed seeds. The copy was taken before a last change to
+the wording of the failure messages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Gating off, cell steps gated against expected
+     - Gating on, cell steps gated against expected
+     - Result
+   * - fp_gating.33
+     - 0 against 0
+     - 0 against 0
+     - pass
+   * - int_corners.19
+     - 32 against 0
+     - 480 against 512
+     - fail
+   * - review_gating.121
+     - 3,040 against 0
+     - 45,600 against 48,640
+     - fail
+   * - num_gating.116, E4M3 (E5M2 alike)
+     - 240 against 0
+     - 3,478 against 3,717
+     - fail
+
+Each failing run named a cell of row 0 that was gated with gating off and a cell of row 1 that was
+clocked in a step that adds nothing, and only those two rows differed from the rule. fp_gating
+cannot see the fault, because every zero K-slice of its stimulus falls in step 0 of an FP op,
+which always loads. Its probe checks only that no cell is gated there or in a step with a
+product.
+
 Tests
 -----
 
@@ -258,7 +350,8 @@ table, and a name that is not in it, or that builds a test of another name, fail
        K-slice of A after a non-zero op in every format with gating off and on, LOADs into a C
        tile followed by READCs and a STORE of the others. The STORE waits for the LOAD by the
        memory order, and the READCs meet its rows only by chance
-     - Booth's most negative digit, chain format switch, DR-01
+     - Booth's most negative digit, chain format switch, DR-01, the clock gate of every cell in
+       the gating runs (gate probe)
    * - fault_row15, fault_row0
      - a LOAD faulting on row 15 or row 0 with a dependent MMA, a STORE and an unrelated LOAD
        queued behind it, then RESTART, FAULT_INFO and STATUS read
@@ -297,8 +390,8 @@ table, and a name that is not in it, or that builds a test of another name, fail
      - a zero first K-slice after a non-zero FP op, run once with gating off and once with it on
        (fp_gating), and INT to FP to INT on one C in the middle of a chain
      - identical results and timing with gating (the READC data, the issue cycle of every MMA and
-       READC and every result cycle, counted from the first MMA of each run), chain breaks on a
-       format change
+       READC and every result cycle, counted from the first MMA of each run), the clock gate of
+       every cell in both runs (gate probe), chain breaks on a format change
    * - csr_reset, csr_access, csr_fflags, csr_order
      - register values after reset, access to every register and read-only field, sticky flags,
        and CSR ops behind older work
@@ -490,7 +583,8 @@ table, and a name that is not in it, or that builds a test of another name, fail
      - gating off and then on, in every format, an MMA on C1 right behind a nonzero MMA on C0,
        where C1's op has a zero first K-slice in A, in B or in both, or an all-zero A or B, and
        in INT a chained op behind it. Every row of C1 is read after each case
-     - step 0 loads zero whatever its digits (DR-01), results and cycles equal with gating on
+     - step 0 loads zero whatever its digits (DR-01), results and cycles equal with gating on,
+       the clock gate of every cell in both passes (gate probe)
    * - review_c_port
      - a LOAD into each C tile, and one from row 8, with 48 READCs of the other C tiles behind
        it. The test fails unless a READC issued in every cycle from the first load response to
@@ -558,7 +652,7 @@ it agrees with every case of the four MMA vector files of ``gen_cases.py``.
      - per FP format, one op run with gating off and on, where B row c is zero outside K-slice
        c and A row r holds infinity, NaN, +0 among -0, or its largest value in K-slice r
      - special values, the sign of zero and the exponent maximum from products in gated steps,
-       results equal with gating on and off
+       results equal with gating on and off, the clock gate of every cell (gate probe)
    * - num_random
      - 300 ops, 60% MMAs (80% FP8) that stay on the C of the previous MMA 65% of the time,
        sparse and dense corner rows, C words by class with many at 2^24 times a power of two,
@@ -905,6 +999,43 @@ the failing case only by chance or checked no outcome. We ran them with the test
 listed seeds, and all passed, as did ``tb_arr_2`` and the tests that the review table names for
 the rows that they share. review_mem_pass gives a streamed array busy of 56.1% at its fixed LSU
 latency. They then passed in the last ``.ci/run``, and the figures above include them.
+
+The gate probe came after that run. We built the top-level testbench once with
+``JOBS=2 bash dv/scripts/run_tests.sh build/test fp_gating.33 num_gating.116 review_gating.121
+int_corners.19`` and ran the four tests at their listed seeds, and all four passed. In every
+checked cell step the gate agreed with the rule:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Gating off, cell steps checked and gated
+     - Gating on, cell steps checked and gated
+     - Gating on, left to no rule (gated)
+   * - fp_gating.33
+     - 40,960 and 0
+     - 40,960 and 0
+     - 0
+   * - int_corners.19
+     - 49,152 and 0
+     - 49,148 and 512
+     - 4 (4)
+   * - review_gating.121
+     - 204,800 and 0
+     - 204,800 and 48,640
+     - 0
+   * - num_gating.116, E4M3
+     - 4,096 and 0
+     - 4,093 and 3,717
+     - 3 (3)
+   * - num_gating.116, E5M2
+     - 4,096 and 0
+     - 4,091 and 3,715
+     - 5 (5)
+
+We did not run the rest of the test list, ``make test``, ``make coverage`` or ``make ci`` with the
+probe. Every top-level test now hands the probe samples to the monitor, and only these four turn
+the check on.
 
 The power-on cycle is exempt from the check that report outputs are low in reset, because no
 state exists before the first reset. Every later reset is checked from its first cycle.

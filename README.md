@@ -393,8 +393,16 @@ The block has these open items. No test in the suite fails, and the known-issues
   that order, and no run issued an op in that window, so the rule met no case. The ready rule of
   the queue is checked only there and in meet_queue_full, and the limit of four memory contexts
   only there.
-- No top-level test can see whether gating gates a clock. Results and cycles are compared with
-  gating off and on, and only tb_arr and a cover task of `make formal` show that cells were gated.
+- Only fp_gating, int_corners, review_gating and num_gating check the accumulator clock gate of
+  every cell against the gating rule (Clock gate probe in the verification plan), and the other
+  top-level tests do not turn the probe on. fp_gating has no step that the rule gates, because
+  its zero K-slices fall in step 0 of FP ops, so it can only catch a cell gated wrongly. The
+  probe reads the enable at each gate through the hierarchy, not the gated clock, and the clock
+  gates of the operand and drain registers are seen only by tb_arr. The specification does not
+  say what a NaN or infinity enters the array as, so a step in which such a value meets a
+  nonzero operand is not checked. The unit gates those steps. The CFG row of the interface document speaks of zero Booth digits, which are the
+  digits of B, while the specification and DR-01 also gate a step whose A operands are zero, and
+  the probe checks the latter.
 - The flow times both corners with one set of constraints, so the port clock carries the
   slow-corner mean insertion delay, and the minimum output delay is raised by the gap to the
   fast-corner mean (108 ps in mxu_ldst). Input hold at the fast corner and output hold at the slow
