@@ -1,10 +1,3 @@
-// The specification gates the accumulator clock of a cell in an array step that adds nothing,
-// when CFG enables gating, except in step 0 of a chain. A product adds nothing when one of its
-// operands is zero, because a zero Booth digit isolates its partial-product row. The expected
-// gate of every cell and step is worked out here from the model's tiles at the issue of the MMA,
-// and the probe in tb_top shows the enable at each gate. The specification does not say what a
-// NaN or infinity enters the array as, so a step whose only products that are not plainly zero
-// have such an operand is counted and left unchecked.
 class mxu_tb_gate_monitor;
   typedef logic [ROWS-1:0][COLS-1:0] cell_map_t;
 
@@ -73,7 +66,11 @@ class mxu_tb_gate_monitor;
   endfunction
 
   // OPERAND RULE
-  // E4M3 has only S.1111.111 as a special value, and E5M2 has S.11111.xx.
+  // A product adds nothing when one of its operands is zero, because a zero Booth digit isolates
+  // its partial-product row. The specification does not say what a NaN or infinity enters the
+  // array as, so a step whose only products that are not plainly zero have such an operand is
+  // counted and left unchecked. E4M3 has only S.1111.111 as a special value, and E5M2 has
+  // S.11111.xx.
   static function bit fp_special(logic [7:0] x, fmt_e fmt);
     if (fmt == FMT_E5M2) return x[6:2] == 5'h1F;
     return x[6:0] == 7'h7F;
