@@ -380,7 +380,7 @@ addresses, fields and reset values under the names below (``MXU_CSR_CFG``, ``MXU
    * - CFG
      - [0]
      - GATE_EN
-     - accumulator clock gating on zero Booth digits
+     - accumulator clock gating of a step in which every product has a zero operand
    * - FFLAGS
      - [0]
      - NX

@@ -213,7 +213,8 @@ accumulator pair, and no carry-propagate add happens in the array. INT accumulat
 modulo 2^32, so the INT result is the low 32 bits of the pair's sum.
 
 A Booth digit of zero isolates its partial-product row. When CFG enables gating, the accumulator
-clock of a PE whose step adds nothing is gated through ``mxu_clkgate``. The clock is always
+clock of a PE whose step adds nothing, because every product of the step has a zero
+operand in A or in B, is gated through ``mxu_clkgate``. The clock is always
 enabled in step 0 of a chain, because the accumulator must load rather than hold, and the fpal
 side registers are clocked in every FP step, because a zero product can still change a sticky bit.
 Results and timing are identical with gating on and off.

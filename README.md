@@ -414,9 +414,7 @@ The block has these open items. No test in the suite fails, and the known-issues
   probe reads the enable at each gate through the hierarchy, not the gated clock, and the clock
   gates of the operand and drain registers are seen only by tb_arr. The specification does not
   say what a NaN or infinity enters the array as, so a step in which such a value meets a
-  nonzero operand is not checked. The unit gates those steps. The CFG row of the interface document speaks of zero Booth digits, which are the
-  digits of B, while the specification and DR-01 also gate a step whose A operands are zero, and
-  the probe checks the latter.
+  nonzero operand is not checked. The unit gates those steps.
 - The flow times both corners with one set of constraints, so the port clock carries the
   slow-corner mean insertion delay, and the minimum output delay is raised by the gap to the
   fast-corner mean (108 ps in mxu_ldst). Input hold at the fast corner and output hold at the slow
