@@ -37,7 +37,7 @@ move through a 64-byte tagged, out-of-order port to the core's load-store unit.
   of the array. The specification counts the full-size wiring against the routing tracks.
 - The operands of a step are decoded in mxu_unpk, which has no register, and held in one
   register per A row and per B column in mxu_arr, placed at the middle of its line.
-- Accumulator clock gating on zero Booth digits, switched by CFG, with identical results and timing.
+- Accumulator clock gating of steps that add nothing, switched by CFG, with identical results and timing.
 - CSRs (ID, CFG, FFLAGS, RESTART, FAULT_INFO, STATUS) and a C register header in
   include/mxu_regs.h.
 
