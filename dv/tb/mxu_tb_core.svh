@@ -7,6 +7,7 @@ class mxu_tb_core;
   mxu_tb_op live[id_t];  // every id in use
   bit discarded[id_t];  // ids dropped by a flush and not reused since
   mxu_tb_op faulted_q[$];  // faulted memory ops since the last trap, issue order
+  int replay_numbers[$];  // program numbers re-sent at the last trap flush
   bit trap_seen;
   int flush_at = -1;  // cycle of the next planned flush
   bit hold;  // the test holds the program back
@@ -113,12 +114,14 @@ class mxu_tb_core;
     prog_t back[$];
     flushes++;
     if (trap_seen) begin
+      replay_numbers.delete();
       foreach (faulted_q[n]) begin
         prog_t p;
         p.u      = faulted_q[n].u;
         p.u.row  = faulted_q[n].fault_row;
         p.number = faulted_q[n].number;
         back.push_back(p);
+        replay_numbers.push_back(p.number);
       end
       faulted_q.delete();
       trap_seen = 1'b0;

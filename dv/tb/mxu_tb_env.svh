@@ -1,3 +1,5 @@
+typedef class mxu_tb_rules;
+
 class mxu_tb_env;
   virtual mxu_tb_if vif;
   mxu_tb_cfg cfg;
@@ -5,6 +7,7 @@ class mxu_tb_env;
   mxu_tb_lsu lsu;
   mxu_tb_core core;
   mxu_tb_scoreboard sb;
+  mxu_tb_rules rules;
   mxu_tb_item item;  // the last drawn micro-op
   mxu_tb_payload payload;  // the last drawn tile image
 
@@ -49,6 +52,7 @@ class mxu_tb_env;
     lsu      = new(cfg);
     core     = new(cfg);
     sb       = new(model, lsu);
+    rules    = new(this);
     item     = new();
     payload  = new();
   endfunction
@@ -76,6 +80,7 @@ class mxu_tb_env;
       step();
       sb.cov.sample(this);
       drive();
+      rules.step();
       ->tick;
     end
   endtask

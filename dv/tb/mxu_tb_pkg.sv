@@ -134,6 +134,8 @@ package mxu_tb_pkg;
 
   `include "mxu_tb_env.svh"
 
+  `include "mxu_tb_rules.svh"
+
   // TEST BASE
   virtual class mxu_tb_test;
     mxu_tb_env env;

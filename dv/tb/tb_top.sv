@@ -264,6 +264,7 @@ module tb_top;
       end
     join_any
 
+    env.rules.report();
     $display("cycles %0d, issued %0d, done reports %0d, results %0d, traps %0d, rows compared %0d",
              env.cycle, env.sb.issues, env.sb.dones, env.sb.results, env.sb.traps,
              env.sb.compared_rows);

@@ -16,234 +16,15 @@ package mxu_tb_hazard_tests_pkg;
       OP_MMA, OP_LOAD, OP_STORE, OP_ZERO, OP_READC, OP_CSRR, OP_CSRW, OP_RSVD
   };
 
-  // PORT RULES
-  // Issue and ready rules of the interface that the scoreboard does not check. Each rule
-  // counts the cases it met, so a test can show that its checks ran.
-  class hazard_rules;
-    mxu_tb_env env;
-    int last_mma = -1000;
-    int last_read[N_IN_TILES];  // issue of the last MMA reading the tile
-    mxu_tb_op stores[$];  // issued STOREs, oldest first
-    int prev_queued;  // ops queued at the start of the cycle
-    bit prev_out;  // out of reset in the cycle before
-    bit last_rst_n;
-    int seen[string];
-
-    function new(mxu_tb_env env);
-      this.env = env;
-      foreach (last_read[t]) last_read[t] = -1000;
-    endfunction
-
-    function void fail(string message);
-      env.error(message);
-    endfunction
-
-    function void note(string what);
-      if (seen.exists(what)) seen[what]++;
-      else seen[what] = 1;
-    endfunction
-
-    function int count(string what);
-      return seen.exists(what) ? seen[what] : 0;
-    endfunction
-
-    function void report();
-      foreach (seen[what]) $display("rule case %s: %0d", what, seen[what]);
-    endfunction
-
-    task run();
-      self_check();
-      forever begin
-        @(env.tick);
-        step();
-      end
-    endtask
-
-    // The replay rule on fixed pairs, since a unit that keeps it never gives the rule a case
-    function void expect_conflict(uop_t faulted, uop_t younger, bit conflict);
-      mxu_tb_op f = new(faulted, -1);
-      mxu_tb_op x = new(younger, -1);
-      string why = replay_conflict(f, x);
-      if ((why != "") != conflict) begin
-        fail($sformatf("replay rule self-check: %s behind a faulted %s of tile %0d gives \"%s\"",
-                       younger.op.name(), faulted.op.name(), faulted.tile, why));
-      end
-    endfunction
-
-    function void self_check();
-      uop_t load_in = mk_load(3, '0);
-      uop_t load_c = mk_load(N_IN_TILES + 1, '0);
-      uop_t store_in = mk_store(4, '0);
-      uop_t store_c = mk_store(N_IN_TILES + 2, '0);
-      expect_conflict(load_in, mk_store(5, '0), 1'b1);
-      expect_conflict(load_in, mk_mma(0, 3, 1, FMT_INT8), 1'b1);
-      expect_conflict(load_in, mk_load(3, '0), 1'b1);
-      expect_conflict(load_in, mk_readc(3, 0), 1'b0);
-      expect_conflict(load_in, mk_load(7, '0), 1'b0);
-      expect_conflict(load_in, mk_mma(1, 0, 1, FMT_INT8), 1'b0);
-      expect_conflict(load_in, mk_store(13, '0), 1'b0);
-      expect_conflict(load_c, mk_zero(1), 1'b1);
-      expect_conflict(load_c, mk_readc(1, 5), 1'b1);
-      expect_conflict(load_c, mk_mma(1, 0, 1, FMT_E4M3), 1'b1);
-      expect_conflict(load_c, mk_readc(2, 5), 1'b0);
-      expect_conflict(store_in, mk_load(6, '0), 1'b1);
-      expect_conflict(store_in, mk_store(5, '0), 1'b1);
-      expect_conflict(store_in, mk_mma(0, 4, 1, FMT_INT8), 1'b0);
-      expect_conflict(store_c, mk_mma(2, 0, 1, FMT_INT4), 1'b1);
-      expect_conflict(store_c, mk_zero(2), 1'b1);
-      expect_conflict(store_c, mk_readc(2, 0), 1'b0);
-      expect_conflict(store_c, mk_zero(3), 1'b0);
-    endfunction
-
-    function void step();
-      bit out = last_rst_n;
-      last_rst_n = env.rst_n;
-      if (!out) begin
-        prev_out = 1'b0;
-        stores.delete();
-        last_mma = -1000;
-        foreach (last_read[t]) last_read[t] = -1000;
-        return;
-      end
-      if (prev_out) port_checks();
-      if (env.s_issued_op != null) issue_checks(env.s_issued_op);
-      prev_queued = env.model.queue_count();
-      prev_out    = 1'b1;
-    endfunction
-
-    // READY, QUEUE EDGES AND CONTEXTS
-    function void port_checks();
-      if (!env.s_ready) begin
-        if (prev_queued < FULL) begin
-          fail($sformatf("o_uop_ready low with %0d ops queued at the start of the cycle",
-                         prev_queued));
-        end else begin
-          note("ready low with the queue full");
-        end
-      end
-      if (prev_queued == FULL - 1 && env.s_accepted && !env.s_issued_valid)
-        note("queue becomes full");
-      if (prev_queued == FULL && env.s_issued_valid) note("head issues from a full queue");
-      if (prev_queued == 1 && env.s_issued_valid && env.s_accepted)
-        note("accept as the queue empties");
-      if (prev_queued == 0 && env.s_accepted) note("accept into an empty queue");
-      if (env.sb.mem_q.size() > N_CTX) begin
-        fail($sformatf("%0d LOADs and STOREs in flight, the unit has %0d contexts",
-                       env.sb.mem_q.size(), N_CTX));
-      end else if (env.sb.mem_q.size() == N_CTX) begin
-        note("every context in use");
-      end
-    endfunction
-
-    // TILES OF AN OP
-    static function int written_tile(mxu_tb_op x);
-      case (x.u.op)
-        OP_LOAD: return x.is_mem() ? int'(x.u.tile) : -1;
-        OP_MMA, OP_ZERO: return N_IN_TILES + int'(x.u.c_tile);
-        default: return -1;
-      endcase
-    endfunction
-
-    static function bit reads_tile(mxu_tb_op x, int tile);
-      case (x.u.op)
-        OP_MMA:
-        return int'(x.u.a_tile) == tile || int'(x.u.b_tile) == tile ||
-            N_IN_TILES + int'(x.u.c_tile) == tile;
-        OP_READC: return N_IN_TILES + int'(x.u.c_tile) == tile;
-        OP_STORE: return x.is_mem() && int'(x.u.tile) == tile;
-        default: return 1'b0;
-      endcase
-    endfunction
-
-    // A younger op that issues after a faulted op reported done and before the flush that
-    // follows the trap runs ahead of the replay. It must not be one that the replay would
-    // change: a reader or writer of a faulted LOAD's tile, a writer of a faulted STORE's
-    // source, or a memory op held by memory order.
-    static function string replay_conflict(mxu_tb_op faulted, mxu_tb_op x);
-      int tile = int'(faulted.u.tile);
-      if (faulted == x) return "";
-      if (faulted.u.op == OP_LOAD) begin
-        if (x.u.op == OP_STORE && x.is_mem()) return "a STORE issued behind a faulted LOAD";
-        if (reads_tile(x, tile)) return "it reads the tile of a faulted LOAD";
-        if (written_tile(x) == tile) return "it writes the tile of a faulted LOAD";
-      end else begin
-        if (x.is_mem()) return "a memory op issued behind a faulted STORE";
-        if (written_tile(x) == tile) return "it writes the source of a faulted STORE";
-      end
-      return "";
-    endfunction
-
-    // ISSUE RULES
-    function void issue_checks(mxu_tb_op x);
-      int cycle = env.cycle;
-      int written = written_tile(x);
-
-      // CSR ops behind an MMA
-      if (x.u.op inside {OP_CSRR, OP_CSRW}) begin
-        if (cycle - last_mma < SLOT_VISIBLE) begin
-          fail($sformatf("%s issued at t+%0d of the MMA before it, before its t+22", x.show(),
-                         cycle - last_mma));
-        end else if (cycle - last_mma < 2 * SLOT_VISIBLE) begin
-          note("CSR op behind an MMA");
-        end
-      end
-
-      // LOAD against the last read of an MMA
-      if (x.u.op == OP_LOAD && int'(x.u.tile) < N_IN_TILES) begin
-        int read = last_read[int'(x.u.tile)];
-        if (cycle < read + STEPS - 1) begin
-          fail($sformatf("%s issued at t+%0d of an MMA that reads its tile", x.show(),
-                         cycle - read));
-        end else if (cycle < read + 2 * STEPS) begin
-          note("LOAD behind an MMA that reads its tile");
-        end
-      end
-
-      // writer of the source of an older STORE
-      if (written >= 0) begin
-        foreach (stores[n]) begin
-          mxu_tb_op s = stores[n];
-          if (int'(s.u.tile) != written || s == x) continue;
-          if (s.next_row < ROWS || s.open_rows > 0 || s.last_rsp_cycle >= cycle) begin
-            fail($sformatf("%s writes tile %0d before the last response of %s", x.show(),
-                           written, s.show()));
-          end else begin
-            note("writer behind a STORE of its tile");
-          end
-        end
-      end
-
-      // ops ahead of a replay
-      foreach (env.core.faulted_q[n]) begin
-        string why = replay_conflict(env.core.faulted_q[n], x);
-        if (why != "") begin
-          fail($sformatf("%s issued before the replay of %s: %s", x.show(),
-                         env.core.faulted_q[n].show(), why));
-        end
-      end
-      if (env.core.faulted_q.size() > 0) note("issue with a faulted op awaiting replay");
-
-      if (x.u.op == OP_MMA) begin
-        last_mma = cycle;
-        last_read[int'(x.u.a_tile)] = cycle;
-        last_read[int'(x.u.b_tile)] = cycle;
-      end
-      if (x.u.op == OP_STORE && x.is_mem()) stores.push_back(x);
-      while (stores.size() > 0 && stores[0].done && stores[0].last_rsp_cycle < cycle - 1) begin
-        void'(stores.pop_front());
-      end
-    endfunction
-  endclass
-
   // SHARED
   virtual class hazard_test extends meet_test;
-    hazard_rules rules;
+    mxu_tb_rules rules;
     int queue_latency;  // accept to issue on an idle unit
     int areas;
 
     function new(mxu_tb_env env, string name);
       super.new(env, name);
-      rules = new(env);
+      rules = env.rules;
     endfunction
 
     // Monitors on, every tile loaded, every C zeroed and the idle issue latency measured
@@ -251,9 +32,7 @@ package mxu_tb_hazard_tests_pkg;
       int zero;
       int zero_issue;
       start();
-      fork
-        rules.run();
-      join_none
+      rules.self_check();
       preload_all();
       zero_all_c();
       settle();
@@ -262,10 +41,6 @@ package mxu_tb_hazard_tests_pkg;
       queue_latency = zero_issue - env.accept_of[zero];
       $display("accept to issue on an idle unit: %0d cycles", queue_latency);
       settle();
-    endtask
-
-    task close();
-      rules.report();
     endtask
 
     function addr_t fresh_image(bit fp = 1'b0, bit accumulator = 1'b0);
@@ -438,7 +213,6 @@ package mxu_tb_hazard_tests_pkg;
       for (int slow = 0; slow < 2; slow++) begin
         for (int delay = 2; delay <= 9; delay++) full_round(delay, 1'(slow));
       end
-      close();
       require(rules.count("accept as the queue empties") > 0,
               "no op was accepted in the cycle the last queued op issued");
       require(rules.count("queue becomes full") > 0, "the queue never became full");
@@ -536,7 +310,6 @@ package mxu_tb_hazard_tests_pkg;
           for (int offset = 14; offset <= 23; offset++) point(producer, kind, offset);
         end
       end
-      close();
       $display("READCs and STOREs held to t+22: %0d", held_reads);
       require(held_reads > 0, "no READC or STORE was held by the C hazard");
       require(rules.count("CSR op behind an MMA") > 0, "no CSR op met an MMA");
@@ -609,7 +382,6 @@ package mxu_tb_hazard_tests_pkg;
           round(kind, lags[l], 1'b1);
         end
       end
-      close();
       require(rules.count("writer behind a STORE of its tile") > 0,
               "no writer met a STORE of its tile");
     endtask
@@ -832,7 +604,6 @@ package mxu_tb_hazard_tests_pkg;
       for (int kind = 0; kind < 6; kind++) begin
         for (int offset = 12; offset <= 26; offset++) release_round(kind, offset);
       end
-      close();
       $display("held-op rounds: %0d ops issued in the cycle after the fault response, %0d after the trap",
                edge_issues, held_issues);
       require(edge_issues > 0, "no op issued in the cycle after a fault response");
@@ -967,7 +738,6 @@ package mxu_tb_hazard_tests_pkg;
           foreach (HAZARD_KINDS[k]) round(HAZARD_KINDS[k], 1'(ahead), 1'(in_flush));
         end
       end
-      close();
       $display("trap %0d cycles after the done report, %0d ops offered in the flush cycle",
                trap_lag, flush_offers);
       require(first_after == 2 * $size(HAZARD_KINDS), $sformatf(
@@ -1063,7 +833,6 @@ package mxu_tb_hazard_tests_pkg;
         end
         for (int kind = 0; kind < 10; kind++) between_round(fmts[f], kind);
       end
-      close();
       foreach (gaps[g]) begin
         $display("held MMAs issued %0d cycles after the MMA before: %0d", g, gaps[g]);
       end
@@ -1184,7 +953,6 @@ package mxu_tb_hazard_tests_pkg;
       responses_held();
       ready_held();
       one_response_held();
-      close();
       require(rules.count("every context in use") > 0, "no cycle had every context in use");
     endtask
   endclass
@@ -1279,20 +1047,19 @@ package mxu_tb_hazard_tests_pkg;
         work.push_back(mk_load(14, result_area()));
         behind(csr_op(k), "CSR op behind reserved ops");
       end
-      close();
       require(rules.count("CSR op behind an MMA") > 0, "no CSR op met an MMA");
     endtask
   endclass
 
   // DRAWN STREAM ON FEW TILES
   // Three input tiles, two C tiles and two memory slots, so that most ops meet an older op
-  // on a tile or an address. The port rules above run in every cycle.
+  // on a tile or an address.
   class hazard_rand_test extends crand_test;
-    hazard_rules rules;
+    mxu_tb_rules rules;
 
     function new(mxu_tb_env env, string name);
       super.new(env, name, 500);
-      rules = new(env);
+      rules = env.rules;
       env.item.c_dep_mix.constraint_mode(0);
       env.item.c_dep_rules.constraint_mode(0);
       env.item.c_tile_mix.constraint_mode(0);
@@ -1320,11 +1087,8 @@ package mxu_tb_hazard_tests_pkg;
     endfunction
 
     task body();
-      fork
-        rules.run();
-      join_none
+      rules.self_check();
       super.body();
-      rules.report();
       require(rules.count("CSR op behind an MMA") > 0, "no CSR op met an MMA");
       require(rules.count("writer behind a STORE of its tile") > 0,
               "no writer met a STORE of its tile");
