@@ -201,6 +201,14 @@ module tb_top;
       "hazard_chain_edge": return mxu_tb_maker#(hazard_chain_edge_test)::make(env);
       "hazard_mem_stall": return mxu_tb_maker#(hazard_mem_stall_test)::make(env);
       "hazard_csr_flight": return mxu_tb_maker#(hazard_csr_flight_test)::make(env);
+      "hazard_replay_load": begin
+        hazard_replay_test t = new(env, name, 1'b0);
+        return t;
+      end
+      "hazard_replay_store": begin
+        hazard_replay_test t = new(env, name, 1'b1);
+        return t;
+      end
       "hazard_rand": return mxu_tb_named_maker#(hazard_rand_test)::make(env, name);
       "hazard_rand_fault": return mxu_tb_named_maker#(hazard_rand_fault_test)::make(env, name);
       "reset_sweep_long": begin

@@ -1051,6 +1051,166 @@ package mxu_tb_hazard_tests_pkg;
     endtask
   endclass
 
+  // OPS AROUND THE REPLAY OF A FAULTED LOAD OR STORE
+  // A LOAD or STORE faults on row 0, 9 or 15, which answers after 60 cycles. Behind it go
+  // independent ops, which issue while it is in flight, and dependent ones, which wait at the
+  // head, in either order. After the trap the core re-sends it with the ops that did not
+  // issue, and more of both kinds are pushed in the trap cycle. The replay answers at once or
+  // after 40 cycles, so that ops also issue while it is in flight. The rule monitor checks
+  // every younger op against the faulted op from its issue until its replay reports done.
+  class hazard_replay_test extends hazard_test;
+    bit store;  // STOREs fault, else LOADs
+    int early;  // independent ops issued before the done report of the faulted op
+
+    function new(mxu_tb_env env, string name, bit store);
+      super.new(env, name);
+      this.store = store;
+    endfunction
+
+    // Ops behind a faulted op of this tile: independent when dependent is clear
+    function void behind(int tile, int fault_row, bit dependent, ref uop_t ops[$]);
+      int c = (tile >= N_IN_TILES) ? tile - N_IN_TILES : 0;
+      int other = (c + 1) % N_C_TILES;
+      int a = (tile == 2) ? 5 : 2;
+      if (!dependent) begin
+        // MMAs on two other C tiles, six of them so that some are still queued at the trap
+        for (int n = 0; n < 6; n++) begin
+          int mma_c = (n % 2 == 0) ? other : (other + 1) % N_C_TILES;
+          ops.push_back(mk_mma(mma_c, store ? tile % N_IN_TILES : a, 6, FMT_INT8));
+        end
+        ops.push_back(mk_readc(other, 3));
+        ops.push_back(mk_zero((other + 2) % N_C_TILES));
+        if (store) begin
+          ops.push_back(mk_readc(c, 15));
+        end else begin
+          ops.push_back(mk_load(7, fresh_image()));
+          if (tile >= N_IN_TILES && fault_row > 0) ops.push_back(mk_readc(c, fault_row - 1));
+        end
+        return;
+      end
+      // a writer of the faulted op's tile first, as the op that meets it soonest
+      ops.push_back(mk_load(tile, fresh_image()));
+      if (store) begin
+        if (tile >= N_IN_TILES) begin
+          ops.push_back(mk_mma(c, 0, 1, FMT_INT8));
+          ops.push_back(mk_zero(c));
+        end
+        ops.push_back(mk_load(5, fresh_image()));
+        ops.push_back(mk_store(7, result_area()));
+      end else begin
+        if (tile >= N_IN_TILES) begin
+          ops.push_back(mk_readc(c, fault_row));
+          ops.push_back(mk_readc(c, ROWS - 1));
+          ops.push_back(mk_mma(c, 0, 1, FMT_INT8));
+          ops.push_back(mk_zero(c));
+        end else begin
+          ops.push_back(mk_mma(other, tile, 6, FMT_INT8));
+          ops.push_back(mk_mma(other, 6, tile, FMT_INT8));
+        end
+        ops.push_back(mk_store(7, result_area()));
+      end
+    endfunction
+
+    function void push_all(uop_t ops[$], ref int numbers[$]);
+      foreach (ops[n]) numbers.push_back(env.push(ops[n]));
+    endfunction
+
+    task round(int tile, int fault_row, int replay_latency, bit dependent_first);
+      addr_t base = store ? result_area() : fresh_image();
+      int f;
+      int traps = env.trap_cycles.size();
+      int trap;
+      int independent[$];
+      int dependent[$];
+      uop_t ops[$];
+      string what = $sformatf(
+          "%s of tile %0d faulting on row %0d, replay latency %0d, %s ops first", store ? "STORE" :
+          "LOAD", tile, fault_row, replay_latency, dependent_first ? "dependent" : "independent");
+
+      // the faulted op and the ops queued behind it
+      row_latency(base, 0, FAST);
+      latency_of(base, fault_row, SLOW);
+      env.lsu.add_fault(base + addr_t'(fault_row * ROW_BYTES), cause_t'(fault_row % 15 + 1));
+      f = env.push(store ? mk_store(tile, base) : mk_load(tile, base));
+      for (int half = 0; half < 2; half++) begin
+        bit dependent_now = (half == 0) == dependent_first;
+        ops.delete();
+        behind(tile, fault_row, dependent_now, ops);
+        if (dependent_now) push_all(ops, dependent);
+        else push_all(ops, independent);
+      end
+
+      // the replay answers after replay_latency
+      while (done_at(f) < 0) env.wait_cycles(1);
+      row_latency(base, fault_row, replay_latency);
+
+      // ops sent in the trap cycle, which go behind the replay
+      while (env.trap_cycles.size() == traps) env.wait_cycles(1);
+      trap = env.trap_cycles[$];
+      ops.delete();
+      ops.push_back(mk_mma((tile % N_C_TILES + 3) % N_C_TILES, 4, 5, FMT_INT8));
+      push_all(ops, independent);
+      ops.delete();
+      behind(tile, fault_row, 1'b1, ops);
+      push_all(ops, dependent);
+      settle();
+
+      require(env.trap_cycles.size() == traps + 1, $sformatf("%s: %0d traps", what,
+                                                             env.trap_cycles.size() - traps));
+      require(issues(f) == 2, $sformatf("%s: issued %0d times, expected 2", what, issues(f)));
+      foreach (independent[n]) begin
+        require(issues(independent[n]) == 1, $sformatf(
+                "%s: independent op %0d issued %0d times", what, n, issues(independent[n])));
+        if (issued_at(independent[n]) >= 0 && issued_at(independent[n]) < done_at(f)) early++;
+      end
+      foreach (dependent[n]) begin
+        require(issues(dependent[n]) == 1, $sformatf(
+                "%s: dependent op %0d issued %0d times", what, n, issues(dependent[n])));
+        require(issued_at(dependent[n]) > trap, $sformatf(
+                "%s: dependent op %0d issued in cycle %0d, the trap came in %0d", what, n,
+                issued_at(dependent[n]), trap));
+      end
+      if (!dependent_first) begin
+        require(issued_at(independent[0]) < done_at(f), $sformatf(
+                "%s: the first independent op issued in cycle %0d, after the done report in %0d",
+                what, issued_at(independent[0]), done_at(f)));
+      end
+
+      // the tile as the replay and the ops behind it left it
+      if (tile >= N_IN_TILES) read_rows(tile - N_IN_TILES);
+      void'(env.push(mk_store(tile, result_area())));
+      settle();
+    endtask
+
+    task body();
+      int tiles[2];
+      int fault_rows[3] = '{0, 9, ROWS - 1};
+      int latencies[2] = '{FAST, 40};
+      prepare();
+      rules.seen.delete();
+      tiles[0] = store ? 4 : 3;
+      tiles[1] = store ? N_IN_TILES + 2 : N_IN_TILES + 1;
+      foreach (tiles[t]) begin
+        foreach (fault_rows[r]) begin
+          foreach (latencies[l]) begin
+            round(tiles[t], fault_rows[r], latencies[l], 1'b0);
+            round(tiles[t], fault_rows[r], latencies[l], 1'b1);
+          end
+        end
+      end
+      $display("independent ops issued before the done report of the faulted op: %0d", early);
+      require(rules.count("faulted op watched") > 0, "no faulted op was watched");
+      require(rules.count("op issued before the done report of a faulted op") > 0,
+              "no op issued while a faulted op was in flight");
+      require(rules.count("replay issued") > 0, "no replay issued");
+      require(rules.count("op issued while a replay is in flight") > 0,
+              "no op issued while a replay was in flight");
+      require(rules.count("replay done") > 0, "no replay reported done");
+      require(rules.count("dependent op issued after its replay") > 0,
+              "no dependent op issued after its replay");
+    endtask
+  endclass
+
   // DRAWN STREAM ON FEW TILES
   // Three input tiles, two C tiles and two memory slots, so that most ops meet an older op
   // on a tile or an address.
