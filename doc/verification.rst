@@ -195,6 +195,17 @@ Checks made in every test
      - faults, trap and replay
    * - the trap comes once, with no memory op outstanding, naming the oldest faulted op
      - faults, trap and replay
+   * - from the issue of a faulted LOAD or STORE until its replay reports done, no younger op
+       issues that the replay would change (rule monitor)
+     - faults, trap and replay
+   * - ``o_uop_ready`` is low only when 8 ops were queued at the start of the cycle (rule
+       monitor)
+     - ports
+   * - at most four LOADs and STOREs are issued and not reported done (rule monitor)
+     - memory path and faults in the specification
+   * - a LOAD into an input tile issues no earlier than t+15 of the last MMA that reads it, and
+       a writer of the source of a STORE after the STORE's last response (rule monitor)
+     - issue and completion, where requests meet
    * - ``o_idle`` is never high with an op queued or issuing, a memory op or MMA in flight, or a
        trap pending, and it is high at the end
      - ports
@@ -589,9 +600,11 @@ Hazard tests
 
 The hazard tests place ops in the cycles where the issue rules meet: the cycle in which the queue
 fills or empties, the end of a drain, the cycle of a fault response, the cycle after the flush that
-ends a freeze, and long stalls of the LSU port. They use the core and LSU models, the scoreboard and
-the reference model as they stand. Besides them, each test runs a rule monitor
-(``hazard_rules``) that applies these rules of the interface specification in every cycle:
+ends a freeze, the replay of a faulted op, and long stalls of the LSU port. They use the core and
+LSU models, the scoreboard and the reference model as they stand. Besides these, a rule monitor
+(``mxu_tb_rules``) applies the rules below. The environment steps it at the end of every cycle of
+every top-level test, after the models have taken the cycle's events, and every test prints the
+cases that each rule met (``rule case`` lines) before its closing line.
 
 - ``o_uop_ready`` is low only when 8 ops were queued at the start of the cycle.
 - At most four LOADs and STOREs are issued and not reported done, one for each context.
@@ -599,14 +612,21 @@ the reference model as they stand. Besides them, each test runs a rule monitor
 - A LOAD into an input tile issues no earlier than t+15 of the last MMA that reads the tile.
 - A writer of the source of a STORE (a LOAD into the tile, an MMA or ZERO of the C) issues after
   the last response of the STORE.
-- Between the done report of a faulted op and the flush that follows the trap, no op issues that
-  its replay would change: a reader or writer of the tile of a faulted LOAD, a STORE behind a
-  faulted LOAD, a LOAD or STORE behind a faulted STORE, or a writer of the source of a faulted
-  STORE. The reference model applies ops in issue order, so it agrees with the unit whichever of
-  these orders the unit chose, and only this rule sees the order.
+- From the issue of a LOAD or STORE that faults until its replay reports done, no younger op
+  issues that the replay would change: a reader or writer of the tile of a faulted LOAD, a STORE
+  behind a faulted LOAD, a LOAD or STORE behind a faulted STORE, or a writer of the source of a
+  faulted STORE. A READC of a row below the restart row reads a complete row, so it is free.
 
-Each rule counts the cases that it met, and a test fails when the cases that it aims at were not
-met.
+The replay rule learns of a fault from the done report. It then checks the younger ops that
+issued while the faulted op was in flight, and every later op as it issues. When the core re-sends
+the op after the trap, the rule follows the replay until its done report. A test that takes the op
+off the core's replay list and sends it as a new op (hazard_after_flush does this) ends the watch
+at that flush, because the unit cannot tell such a program from a replay. The reference model
+applies ops in issue order, so it agrees with the unit whichever order the replay and the ops
+behind it take, and only this rule sees that order.
+
+Each rule counts the cases that it met, and a hazard test fails when the cases that it aims at
+were not met. Other tests run the rules without such a requirement.
 
 .. list-table::
    :header-rows: 1
@@ -658,6 +678,15 @@ met.
        format, CFG written inside an INT8 chain, FFLAGS cleared or set between FP MMAs, and CSR
        ops behind READC, ZERO, LOAD, STORE and reserved ops
      - CSR ops behind work in flight
+   * - hazard_replay_load, hazard_replay_store
+     - a LOAD of tile 3 or C1 (a STORE of tile 4 or C2) whose row 0, 9 or 15 faults after 60
+       cycles, with independent ops behind it (six MMAs on other C tiles, a READC, a ZERO, and a
+       LOAD of another tile or a READC of the stored C) and dependent ones (a LOAD into its tile,
+       then readers of it and a STORE, or writers of the source and memory ops) in either order,
+       a replay answered after 4 or 40 cycles, and more of both kinds pushed in the trap cycle
+       (24 rounds each)
+     - younger ops issued before the done report, while the replay is in flight and after it,
+       against the replay rule, which must meet cases of each
    * - hazard_rand, hazard_rand_fault
      - 500 drawn ops of every kind on tiles 0 to 2, C0 and C1 and two 8 KiB memory slots under a
        drawn LSU configuration, and the same with 6 to 20 faults per 1000 requests and random
@@ -673,11 +702,81 @@ LOAD. A held INT MMA issued exactly 16 cycles after the MMA before it when its L
 time and 17 to 47 cycles after it otherwise, and C matched the model in every round. A STORE of an
 input tile between two MMAs moved the second MMA to t+32, and a STORE of a C tile did not move it.
 
-No op issued between the done report of a faulted op and the flush after the trap, so the last
-rule above never met a case in a run. At the start of every hazard test the monitor applies that
-rule to 18 fixed pairs of ops and fails unless it rejects exactly the 10 pairs that break it. No
-rule was shown to fail on a planted fault in the unit. The hazard runs then passed in the last
-``.ci/run``, whose figures include them. The older tests do not run the rule monitor.
+The hazard runs then passed in the last ``.ci/run``, whose figures include them, before the monitor
+ran in every test.
+
+With the monitor in every test and the two replay tests added, we ran the 104 top-level runs of
+the test list at their seeds on one full-size build
+(``JOBS=2 bash dv/scripts/run_tests.sh build/test`` and the names of the runs), and every run
+passed. We did not run the unit testbenches, ``make coverage`` or
+``make ci`` on this tree. Summed over the 104 logs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule case
+     - Runs
+     - Cases
+   * - faulted op watched
+     - 38
+     - 630
+   * - younger op issued before the done report of a faulted op
+     - 20
+     - 463
+   * - op issued between a done report and the replay
+     - 0
+     - 0
+   * - op issued while a replay is in flight
+     - 16
+     - 281
+   * - issue of an op that a replay would change, after the replay reported done
+     - 32
+     - 3,661
+   * - replay faulted again
+     - 5
+     - 17
+   * - watch ended by a test that sent the replay as a new op
+     - 1
+     - 16
+   * - ``o_uop_ready`` low with the queue full
+     - 104
+     - 287,477
+   * - every context in use
+     - 91
+     - 48,845
+
+hazard_replay_load (seed 123) had 56 independent ops issue before the done report of their
+faulted LOAD and 48 while its replay was in flight, and hazard_replay_store (seed 124) the same
+numbers for STOREs. No op issued between a done report and its replay in any run, because the
+freeze allows none, so that part of the replay rule still meets no case. At the start of every
+hazard test the monitor applies the replay rule to 20 fixed pairs of ops and fails unless it
+rejects exactly the 11 pairs that break it.
+
+Planted faults of the rule monitor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each rule below was run against its own copy of the tree, in which one line of ``rtl/`` was
+changed, built by ``run_tests.sh`` inside the copy with ``CXX_OPT=-O0``. The product was not
+changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Line changed in the copy
+     - Run
+     - Result
+   * - replay order
+     - ``mxu_seq.sv``: the term ``!load_pending_r[head.tile]`` left out of the issue condition
+       of a LOAD, so that a LOAD no longer waits for an older LOAD of its tile
+     - hazard_replay_load, seed 123
+     - fail. The RTL assertion ``a_load_cmd`` of ``mxu_seq_checker`` fired first, in the
+       issue cycle of the younger LOAD, and stopped the run. Run again with
+       ``+verilator+error+limit+100000``, the rule reported in cycle 781 that the LOAD into tile
+       3 issued in cycle 716 had issued before the done report of the faulted LOAD ahead of it
+       and writes its tile. The reference model found
+       no difference in that round, and its first one came in cycle 1,910, in a later round.
+       hazard_fault_edge (seed 114) stopped on the same assertion.
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
@@ -867,7 +966,9 @@ The last ``.ci/run`` (``make ci``, in which ``make coverage`` runs the tests) ra
 testbenches in 11 runs and the 102 top-level runs of the test list at their listed seeds, built
 with line and user coverage, eight at a time. Every run passed, and the known-issues list is
 empty. ``dv/scripts/cover_points.py`` read the 102 top-level data files and found 194 bins, of
-which 192 were hit and 2 are waived (E4M3 has no infinity). The figures below come from that run.
+which 192 were hit and 2 are waived (E4M3 has no infinity). The figures below come from that run,
+which came before the rule monitor ran in every test and before the two replay tests, whose runs
+are given under Hazard tests.
 
 .. list-table::
    :header-rows: 1

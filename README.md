@@ -389,10 +389,17 @@ The block has these open items. No test in the suite fails, and the known-issues
   accepts the first op after a reset in any later cycle, because its random gaps and flushes can
   delay the offer.
 - The reference model applies ops in issue order, so it agrees with the unit whichever order a
-  faulted op's replay and the ops behind it take. Only the rule monitor of the hazard tests checks
-  that order, and no run issued an op in that window, so the rule met no case. The ready rule of
-  the queue is checked only there and in meet_queue_full, and the limit of four memory contexts
-  only there.
+  faulted op's replay and the ops behind it take. The rule monitor checks that order in every
+  top-level test, from the issue of a faulted LOAD or STORE until its replay reports done, and in
+  the last runs it met 463 younger ops issued before a faulted op's done report and 281 issued
+  while a replay was in flight (Hazard tests in the verification plan). The freeze lets no op
+  issue between a done report and its replay, so that part of the rule still meets no case.
+  Against a planted LOAD that did not wait for an older LOAD of its tile, the RTL assertion
+  `a_load_cmd` stopped the run before the rule fired, and the rule caught the fault only when
+  assertions were let run on. No run has shown a replay-order fault that the monitor alone
+  catches.
+- The monitor in every test and the tests hazard_replay_load and hazard_replay_store have not
+  been through `make coverage` or `.ci/run`, so the figures of Measured results predate them.
 - No top-level test can see whether gating gates a clock. Results and cycles are compared with
   gating off and on, and only tb_arr and a cover task of `make formal` show that cells were gated.
 - The flow times both corners with one set of constraints, so the port clock carries the
