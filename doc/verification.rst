@@ -777,6 +777,24 @@ changed.
        and writes its tile. The reference model found
        no difference in that round, and its first one came in cycle 1,910, in a later round.
        hazard_fault_edge (seed 114) stopped on the same assertion.
+   * - ready
+     - ``mxu_seq_queue.sv``: ``o_full`` set from 7 ops instead of 8
+     - rand_int8, seed 11
+     - fail. The RTL assertion ``a_ready`` of ``mxu_seq_checker`` stopped the run first, and so
+       it did in meet_queue_full (seed 94). Run again with ``+verilator+error+limit+100000``,
+       the rule reported ``o_uop_ready`` low with 7 ops queued in cycle 23, as the first error
+       of the testbench. rand_int8 did not run the rule before it ran in every test.
+   * - contexts
+     - ``mxu_ldst.sv``: ``o_ctx_free`` no longer counts the context that a command takes in the
+       same cycle
+     - hazard_mem_stall, seed 116
+     - fail. The RTL assertion ``a_cmd_has_context`` of ``mxu_ldst`` stopped the run first, and
+       so it did in rand_int (seed 12). Run again with ``+verilator+error+limit+100000``, the
+       rule reported five LOADs and STOREs in flight in cycle 14, during the preload, three
+       cycles before the scoreboard saw a request out of order.
+
+In each copy the design's own assertion caught the fault before the testbench did, so these runs
+show that each rule can fail, and not that it catches a fault that nothing else sees.
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~

@@ -397,7 +397,9 @@ The block has these open items. No test in the suite fails, and the known-issues
   Against a planted LOAD that did not wait for an older LOAD of its tile, the RTL assertion
   `a_load_cmd` stopped the run before the rule fired, and the rule caught the fault only when
   assertions were let run on. No run has shown a replay-order fault that the monitor alone
-  catches.
+  catches. The ready rule of the queue and the limit of four memory contexts are checked in
+  every top-level test too, and each failed against its own planted fault, but there as well
+  an RTL assertion (`a_ready`, `a_cmd_has_context`) stopped the run first.
 - The monitor in every test and the tests hazard_replay_load and hazard_replay_store have not
   been through `make coverage` or `.ci/run`, so the figures of Measured results predate them.
 - No top-level test can see whether gating gates a clock. Results and cycles are compared with
