@@ -681,8 +681,9 @@ were not met. Other tests run the rules without such a requirement.
    * - hazard_replay_load, hazard_replay_store
      - a LOAD of tile 3 or C1 (a STORE of tile 4 or C2) whose row 0, 9 or 15 faults after 60
        cycles, with independent ops behind it (six MMAs on other C tiles, a READC, a ZERO, and a
-       LOAD of another tile or a READC of the stored C) and dependent ones (a LOAD into its tile,
-       then readers of it and a STORE, or writers of the source and memory ops) in either order,
+       LOAD of another tile or a READC of the stored C, and for C1 a READC of the row below the
+       faulting one) and dependent ones (a LOAD into its tile, then readers of it and a STORE,
+       or writers of the source and memory ops) in either order,
        a replay answered after 4 or 40 cycles, and more of both kinds pushed in the trap cycle
        (24 rounds each)
      - younger ops issued before the done report, while the replay is in flight and after it,
