@@ -1,3 +1,5 @@
+typedef class mxu_tb_rules;
+
 class mxu_tb_env;
   virtual mxu_tb_if vif;
   virtual mxu_tb_gate_if gate_vif;
@@ -7,6 +9,7 @@ class mxu_tb_env;
   mxu_tb_core core;
   mxu_tb_scoreboard sb;
   mxu_tb_gate_monitor gate;
+  mxu_tb_rules rules;
   mxu_tb_item item;  // the last drawn micro-op
   mxu_tb_payload payload;  // the last drawn tile image
 
@@ -54,6 +57,7 @@ class mxu_tb_env;
     core          = new(cfg);
     sb            = new(model, lsu);
     gate          = new(model, sb);
+    rules         = new(this);
     item     = new();
     payload  = new();
   endfunction
@@ -81,6 +85,7 @@ class mxu_tb_env;
       step();
       sb.cov.sample(this);
       drive();
+      rules.step();
       ->tick;
     end
   endtask

@@ -403,10 +403,19 @@ The block has these open items. No test in the suite fails, and the known-issues
   accepts the first op after a reset in any later cycle, because its random gaps and flushes can
   delay the offer.
 - The reference model applies ops in issue order, so it agrees with the unit whichever order a
-  faulted op's replay and the ops behind it take. Only the rule monitor of the hazard tests checks
-  that order, and no run issued an op in that window, so the rule met no case. The ready rule of
-  the queue is checked only there and in meet_queue_full, and the limit of four memory contexts
-  only there.
+  faulted op's replay and the ops behind it take. The rule monitor checks that order in every
+  top-level test, from the issue of a faulted LOAD or STORE until its replay reports done, and in
+  the last runs it met 463 younger ops issued before a faulted op's done report and 281 issued
+  while a replay was in flight (Hazard tests in the verification plan). The freeze lets no op
+  issue between a done report and its replay, so that part of the rule still meets no case.
+  Against a planted LOAD that did not wait for an older LOAD of its tile, the RTL assertion
+  `a_load_cmd` stopped the run before the rule fired, and the rule caught the fault only when
+  assertions were let run on. No run has shown a replay-order fault that the monitor alone
+  catches. The ready rule of the queue and the limit of four memory contexts are checked in
+  every top-level test too, and each failed against its own planted fault, but there as well
+  an RTL assertion (`a_ready`, `a_cmd_has_context`) stopped the run first.
+- The monitor in every test and the tests hazard_replay_load and hazard_replay_store have not
+  been through `make coverage` or `.ci/run`, so the figures of Measured results predate them.
 - Only fp_gating, int_corners, review_gating and num_gating check the accumulator clock gate of
   every cell against the gating rule (Clock gate probe in the verification plan), and the other
   top-level tests do not turn the probe on. fp_gating has no step that the rule gates, because
