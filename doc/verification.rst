@@ -1385,6 +1385,16 @@ Running
   Their 2x2 runs ``tb_arr_2`` and ``tb_res_2`` are built whatever the setting
 - ``CXX_OPT``, the C++ optimization of every build (for example ``-O0``)
 
+Every build compiles the fast code of the model at -O1 (``OPT_FAST``) instead of the -Os of
+Verilator's make file. At -Os the largest function of the top-level bench with coverage, the
+nonblocking updates of the design in one function of about 20,000 lines, took 238 s to compile,
+and at -O1 it took 18 s. We verilated the bench once with coverage and compiled the same sources
+both ways on two jobs beside a layout (load average 15 to 20 on 8 cores). The 287 fast files
+took 1,532 s of compile time at -Os and 1,068 s at -O1, and the 496 slow files, at -O0 in both,
+913 s. The longest file at -O1 is a test class of 59 s. The runs did not get slower: side by side on the
+two builds, ``crand_mem.66`` took 78.3 s at -Os and 66.8 s at -O1, and ``reset_sweep.86`` 129.3 s
+and 109.2 s, with identical coverage data files.
+
 The test list gives each test and its seed. A test is built and run from the repository root:
 
 ::

@@ -85,8 +85,10 @@ build_one() {
   local rc=0 start=$SECONDS
   local flags=()
   ((coverage)) && flags=(--coverage-line --coverage-user)
-  verilator --binary --timing --assert -Wno-fatal -O2 ${CXX_OPT:+-CFLAGS "$CXX_OPT"} "${flags[@]}" \
-    --top-module "$top" "$@" \
+  # Fast code at -O1, because -Os takes minutes on the largest functions of the top-level
+  # bench. CXX_OPT comes later on the compiler line and wins.
+  verilator --binary --timing --assert -Wno-fatal -O2 -MAKEFLAGS OPT_FAST=-O1 \
+    ${CXX_OPT:+-CFLAGS "$CXX_OPT"} "${flags[@]}" --top-module "$top" "$@" \
     -Mdir "$out/$name" >"$out/logs/build_$name.log" 2>&1 || rc=$?
   echo "$rc" >"$out/status/build_$name"
   echo "built $name in $((SECONDS - start)) s, exit $rc"
