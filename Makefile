@@ -11,13 +11,17 @@ VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
 
-.PHONY: all ci lint test coverage elab model mutants synth formal gl pnr arr_full clean
+.PHONY: all ci ci_checks lint test coverage coverage_top coverage_runs elab model mutants synth \
+  formal gl pnr arr_full clean
 
 all: ci
 
 # Under make -j the targets run side by side, and the jobs inside coverage, formal and
-# mutants share the same job slots.
-ci: lint coverage elab formal mutants
+# mutants share the same job slots. The proofs start once the top-level bench is built,
+# because their long tasks would hold most of the slots through its C++ compile. The
+# coverage runs then take that build.
+ci: lint elab mutants ci_checks
+ci_checks: coverage_top .WAIT coverage_runs formal
 
 # LINT
 lint:
@@ -37,6 +41,12 @@ test:
 # The runs of make test with line and user coverage. Fails below 90% of the lines or branches of rtl/.
 coverage:
 	+COVERAGE=1 bash dv/scripts/run_tests.sh $(BUILD)/coverage
+
+coverage_top:
+	+COVERAGE=1 STEPS=top bash dv/scripts/run_tests.sh $(BUILD)/coverage
+
+coverage_runs:
+	+COVERAGE=1 STEPS=run bash dv/scripts/run_tests.sh $(BUILD)/coverage
 
 # ELABORATION CHECKS
 # Any Yosys warning fails, and so does an x constant left in the cleaned netlist.

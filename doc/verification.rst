@@ -1384,6 +1384,9 @@ Running
 - ``UNIT_SIZE``, the array size (ROWS = COLS) of ``tb_arr`` and ``tb_res``, full size by default.
   Their 2x2 runs ``tb_arr_2`` and ``tb_res_2`` are built whatever the setting
 - ``CXX_OPT``, the C++ optimization of every build (for example ``-O0``)
+- ``STEPS``, ``top`` to make the top-level build alone and ``run`` to run the tests on the build
+  that a ``top`` step left in the same folder. ``make ci`` uses the two steps, so that the proofs
+  can wait for the top-level build.
 
 Every build compiles the fast code of the model at -O1 (``OPT_FAST``) instead of the -Os of
 Verilator's make file. At -Os the largest function of the top-level bench with coverage, the

@@ -9,13 +9,24 @@ limit=${TEST_TIMEOUT:-300}
 known_list=dv/tests/known_issues.txt
 top_list=dv/tests/tests.list
 coverage=${COVERAGE:-0}
+# STEPS=top makes the top-level build alone, and a later STEPS=run into the same folder
+# takes that build. make ci builds the top-level bench this way ahead of the proofs.
+steps=${STEPS:-all}
 
 # A closing line can also come through the message of $fatal.
 result_line='(^|: )RESULT: (PASS|FAIL)'
-export out jobs limit result_line coverage
+case $steps in
+  all | top | run) ;;
+  *) echo "STEPS must be top or run"; exit 1 ;;
+esac
+export out jobs limit result_line coverage steps
 mkdir -p "$out/logs" "$out/status"
-rm -f "$out"/status/*
-if ((coverage)); then
+if [[ $steps == run ]]; then
+  find "$out/status" -type f ! -name 'build_*' -delete
+else
+  rm -f "$out"/status/*
+fi
+if ((coverage)) && [[ $steps != top ]]; then
   mkdir -p "$out/dat"
   rm -f "$out"/dat/*.dat
 fi
@@ -82,6 +93,11 @@ build_one() {
     echo 1 >"$out/status/build_$name"
     return 0
   fi
+  # The run step takes the top-level build that the top step finished.
+  if [[ $steps == run && $name == top && $(cat "$out/status/build_top" 2>/dev/null) == 0 &&
+    -x $out/top/V$top ]]; then
+    return 0
+  fi
   local rc=0 start=$SECONDS
   local flags=()
   ((coverage)) && flags=(--coverage-line --coverage-user)
@@ -146,15 +162,20 @@ awk '
       ($2 in rule) ? " build_" $2 : "", $0)
   }
   END {
-    order = ("top" in rule) ? " build_top" : ""
+    first = ("top" in rule) ? " build_top" : ""
+    order = first
     for (i = 1; i <= count; i++) if (build[i] != "top") order = order " build_" build[i]
-    printf "all:%s%s\n", order, runs
+    printf "all:%s%s\ntop:%s\n", order, runs, first
     for (i = 1; i <= count; i++) printf "%s", rule[build[i]]
     printf "%s", rules
   }' "$out/builds.txt" "$out/runs.txt" >"$out/tests.mk"
 slots=(-j "$jobs")
 [[ ${MAKEFLAGS:-} == *jobserver-auth=* ]] && slots=()
-make -s -k "${slots[@]}" -f "$out/tests.mk" || true
+goal=all
+[[ $steps == top ]] && goal=top
+make -s -k "${slots[@]}" -f "$out/tests.mk" "$goal" || true
+# A failed build shows in the verdicts of its runs.
+[[ $steps == top ]] && exit 0
 
 # REPORT
 passed=0

@@ -71,10 +71,12 @@ run, coverage check, proof task and mutant.
 | make arr_full | mxu_arr at full size through global routing, with its wire figures, outside CI |
 | make gl | the 4x4 netlist from unknown state in Icarus with one INT8 tile multiply, outside CI |
 
-.ci/run calls `make -k -j N --output-sync=target ci`, where N is the number of cores. The five
-targets run side by side, and every build, C++ compile, test run, sby process and mutant job inside
-them takes one of the same N job slots. The top-level build starts first, and each test run starts
-as soon as its own build is done. A target run alone takes `JOBS` slots (make test and
+.ci/run calls `make -k -j N --output-sync=target ci`, where N is the number of cores. Lint, elab,
+mutants and the top-level build with coverage start together, and every build, C++ compile, test
+run, sby process and mutant job takes one of the same N job slots. The proofs and the coverage runs
+start once the top-level build is done, because long proof tasks would otherwise hold most of the
+slots through its C++ compile, and the coverage runs take that build. Each test run starts as soon
+as its own build is done. A target run alone takes `JOBS` slots (make test and
 make coverage), `FORMAL_JOBS` (make formal) or `PARALLEL` (make mutants), every core by default, or
 the caller's slots under `make -j`.
 
