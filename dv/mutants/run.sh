@@ -100,12 +100,20 @@ run_job() {
 export -f run_job
 
 # The jobs of a list are make targets, started in list order. They and the builds inside
-# them share PARALLEL job slots, or the caller's under make -j.
+# them share PARALLEL job slots, or the caller's under make -j. Under make -j at most two
+# jobs are in flight, because a job that waits for a free Verilator holds its slot and a
+# machine may run only a few Verilator builds at once.
 slots=(-j "$parallel")
-[[ ${MAKEFLAGS:-} == *jobserver-auth=* ]] && slots=()
+width=0
+if [[ ${MAKEFLAGS:-} == *jobserver-auth=* ]]; then
+  slots=()
+  width=2
+fi
 run_jobs() {
-  awk '{ names = names " job" NR
-         rules = rules sprintf("job%d:\n\t+@bash -c '\''run_job $$1'\'' _ '\''%s'\''\n", NR, $0) }
+  awk -v width="$width" '
+    { names = names " job" NR
+      after = (width > 0 && NR > width) ? sprintf(" | job%d", NR - width) : ""
+      rules = rules sprintf("job%d:%s\n\t+@bash -c '\''run_job $$1'\'' _ '\''%s'\''\n", NR, after, $0) }
     END { printf "all:%s\n%s", names, rules }' "$1" >"${1%.jobs}.mk"
   make -s -k "${slots[@]}" -f "${1%.jobs}.mk" >>"$out/jobs.log" || true
 }

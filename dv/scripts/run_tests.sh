@@ -149,11 +149,15 @@ export -f run_one
 # Every build and run is a target of one make file, so a run starts as soon as its own
 # build is done. The top-level build goes first, because most runs wait for it. Under
 # make -j all jobs, and the C++ compiles inside the builds, share the caller's job slots.
+# The unit builds go one after another. A build that waits for a free Verilator holds its
+# job slot, and a machine may run only a few Verilator builds at once.
 awk '
   { gsub(/\$/, "$$") }
   FNR == NR {
     build[++count] = $1
-    rule[$1] = sprintf("build_%s:\n\t+@bash -c '\''build_one $$1'\'' _ '\''%s'\''\n", $1, $0)
+    rule[$1] = sprintf("build_%s:%s\n\t+@bash -c '\''build_one $$1'\'' _ '\''%s'\''\n", $1,
+      ($1 != "top" && last != "") ? " | build_" last : "", $0)
+    if ($1 != "top") last = $1
     next
   }
   {

@@ -76,7 +76,9 @@ mutants and the top-level build with coverage start together, and every build, C
 run, sby process and mutant job takes one of the same N job slots. The proofs and the coverage runs
 start once the top-level build is done, because long proof tasks would otherwise hold most of the
 slots through its C++ compile, and the coverage runs take that build. Each test run starts as soon
-as its own build is done. A target run alone takes `JOBS` slots (make test and
+as its own build is done. The unit builds of the coverage runs go one at a time and the mutant jobs
+two at a time, because a build that waits for a free Verilator still holds its slot, and a machine
+may run only a few Verilator builds at once. A target run alone takes `JOBS` slots (make test and
 make coverage), `FORMAL_JOBS` (make formal) or `PARALLEL` (make mutants), every core by default, or
 the caller's slots under `make -j`.
 
