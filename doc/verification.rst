@@ -983,8 +983,9 @@ stimulus. It is part of ``make ci``. A task passes only when sby exits with PASS
 agrees. A failed, undecided or timed-out task, a crash, or a task that leaves no result fails the
 target. Every sby process (a prove task runs two, base case and induction) takes one job
 slot. The slots are ``FORMAL_JOBS`` (every core by default) when the target runs alone, and the
-caller's under ``make -j``. When every slot is taken, the induction of a task waits for its base
-case to end, so on a full machine a prove task takes the sum of the two. An array task has a limit
+caller's under ``make -j``. In ``make ci`` the target starts once the top-level bench is built.
+When every slot is taken, the induction of a task waits for its base case to end, so on a full
+machine a prove task takes the sum of the two. An array task has a limit
 of 1,200 seconds and a sequencer task 900 seconds (the sby files, and ``FORMAL_TIMEOUT`` for the
 wall clock around them), and ``PROOFS`` selects tasks by name. The array limit was raised from
 900 seconds when the operand registers moved into mxu_arr, because the drain proofs then took
@@ -1257,9 +1258,10 @@ Mutants
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv``, a one-line fault, to its own copy
 of the tree and runs the row's unit testbench on that copy, built at a 4x4 array with the C++ at
--O0. A row is killed when its test fails, and the test must first pass on an unchanged copy. A
-build error or a run past the wall-clock limit is no kill. At most two rows are waived, each with
-a reason and an equivalence proof that runs every time.
+-O0. Under ``make -j`` two rows are built and run at a time. A row is killed when its test
+fails, and the test must first pass on an unchanged copy. A build error or a run past the
+wall-clock limit is no kill. At most two rows are waived, each with a reason and an equivalence
+proof that runs every time.
 
 ``dv/mutants/draw.sh`` draws the rows. For each quota of a unit and a class it shuffles the
 eligible lines of the unit's files with a fixed seed and applies the first operator of
