@@ -387,7 +387,10 @@ The block has these open items. No test in the suite fails, and the known-issues
   the new enable path, and the figures in Layout are those of the single net.
 - .ci/run took 44 min 44 s in its last run, past the half hour, beside the detailed routing of
   mxu_res_4 and a gate-level synthesis. Two runs before, on a quieter machine and with 85 tests
-  against 113, it took 24 min 26 s.
+  against 113, it took 24 min 26 s. Since then the builds compile their fast C++ at -O1, make ci
+  builds the top-level bench ahead of the proofs, and the coverage unit builds and the mutant jobs
+  hold at most three job slots while they wait for a Verilator. .ci/run has not been run with
+  these changes, so its time is not measured.
 - No mutant run shows that the checks of the reset tests catch a fault. In reset_mem a STORE was
   cut halfway through its rows in only 3 and 1 rounds (seeds 116 and 117), and crand_reset still
   accepts the first op after a reset in any later cycle, because its random gaps and flushes can
