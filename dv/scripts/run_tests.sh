@@ -22,9 +22,9 @@ esac
 export out jobs limit result_line coverage steps
 mkdir -p "$out/logs" "$out/status"
 if [[ $steps == run ]]; then
-  find "$out/status" -type f ! -name 'build_*' -delete
+  find "$out/status" -type f ! -name build_top -delete
 else
-  rm -f "$out"/status/*
+  rm -f "$out"/status/* "$out/top_step"
 fi
 if ((coverage)) && [[ $steps != top ]]; then
   mkdir -p "$out/dat"
@@ -93,9 +93,8 @@ build_one() {
     echo 1 >"$out/status/build_$name"
     return 0
   fi
-  # The run step takes the top-level build that the top step finished.
-  if [[ $steps == run && $name == top && $(cat "$out/status/build_top" 2>/dev/null) == 0 &&
-    -x $out/top/V$top ]]; then
+  # The run step takes the top-level build of the top step, and a failed one fails its runs.
+  if [[ $steps == run && $name == top && -f $out/top_step && -f $out/status/build_top ]]; then
     return 0
   fi
   local rc=0 start=$SECONDS
@@ -178,8 +177,10 @@ slots=(-j "$jobs")
 goal=all
 [[ $steps == top ]] && goal=top
 make -s -k "${slots[@]}" -f "$out/tests.mk" "$goal" || true
-# A failed build shows in the verdicts of its runs.
-[[ $steps == top ]] && exit 0
+if [[ $steps == top ]]; then
+  touch "$out/top_step"
+  exit 0
+fi
 
 # REPORT
 passed=0
