@@ -991,6 +991,11 @@ wall clock around them), and ``PROOFS`` selects tasks by name. The array limit w
 900 seconds when the operand registers moved into mxu_arr, because the drain proofs then took
 about a fifth longer.
 
+The INT drain tasks (drain0 and drain1) run smtbmc with bitwuzla, and every other prove task with
+yices. One sby process at a time beside a layout (load average near 20), drain0 took 351 s in
+bitwuzla (base case 22 s, induction 324 s) against 512 s in yices (91 s and 413 s). The base case
+of drainfp0 had not ended after six minutes in bitwuzla, so the FP drain tasks stay in yices.
+
 Both harnesses are reduced builds that keep 16 steps an op. The sequencer harness builds
 ``mxu_seq`` at ROWS = 2. It drives the core port freely and passes on a load-store completion or a
 fault report only when an outstanding op can produce it. One accepted op, chosen by the solver, is

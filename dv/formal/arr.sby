@@ -9,8 +9,8 @@ fp00 fp prove
 fp01 fp prove
 fp10 fp prove
 fp11 fp prove
-drain0 prove
-drain1 prove
+drain0 drain
+drain1 drain
 drainfp0 fp prove
 drainfp1 fp prove
 operands stage prove
@@ -25,6 +25,8 @@ timeout 1200
 multiclock on
 prove: mode prove
 prove: depth 6
+drain: mode prove
+drain: depth 6
 csa: mode prove
 csa: depth 1
 cover: mode cover
@@ -36,6 +38,8 @@ stage_cover: depth 20
 
 [engines]
 prove: smtbmc yices
+# bitwuzla takes the INT drains in two thirds of the time of yices, and the FP drains far longer
+drain: smtbmc bitwuzla
 csa: smtbmc yices
 cover: smtbmc yices
 drain_cover: smtbmc yices
