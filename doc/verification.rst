@@ -993,8 +993,10 @@ about a fifth longer.
 
 The INT drain tasks (drain0 and drain1) run smtbmc with bitwuzla, and every other prove task with
 yices. One sby process at a time beside a layout (load average near 20), drain0 took 351 s in
-bitwuzla (base case 22 s, induction 324 s) against 512 s in yices (91 s and 413 s). The base case
-of drainfp0 had not ended after six minutes in bitwuzla, so the FP drain tasks stay in yices.
+bitwuzla (base case 22 s, induction 324 s) against 512 s in yices (91 s and 413 s). With base
+case and induction side by side, as ``dv/formal/run.sh`` runs them, drain0 passed in 353 s and
+drain1 in 365 s in bitwuzla at the same load. The base case of drainfp0 had not ended after six
+minutes in bitwuzla, so the FP drain tasks stay in yices.
 
 Both harnesses are reduced builds that keep 16 steps an op. The sequencer harness builds
 ``mxu_seq`` at ROWS = 2. It drives the core port freely and passes on a load-store completion or a
