@@ -19,7 +19,7 @@ all: ci
 # Under make -j the targets run side by side, and the jobs inside coverage, formal and
 # mutants share the same job slots. The proofs start once the top-level bench is built,
 # because their long tasks would hold most of the slots through its C++ compile. The
-# coverage runs then take that build.
+# coverage runs then take that build. .WAIT needs GNU make 4.4.
 ci: lint elab mutants ci_checks
 ci_checks: coverage_top .WAIT coverage_runs formal
 
