@@ -985,9 +985,9 @@ target. Every sby process (a prove task runs two, base case and induction) takes
 slot. The slots are ``FORMAL_JOBS`` (every core by default) when the target runs alone, and the
 caller's under ``make -j``. In ``make ci`` the target starts once the top-level bench is built.
 When every slot is taken, the induction of a task waits for its base case to end, so on a full
-machine a prove task takes the sum of the two. An array task has a limit
-of 1,200 seconds and a sequencer task 900 seconds (the sby files, and ``FORMAL_TIMEOUT`` for the
-wall clock around them), and ``PROOFS`` selects tasks by name. The array limit was raised from
+machine a prove task takes the sum of the two. An array task has a limit of 1,200 seconds and a
+sequencer task 900 seconds (the sby files, and ``FORMAL_TIMEOUT`` for the wall clock around
+them), and ``PROOFS`` selects tasks by name. The array limit was raised from
 900 seconds when the operand registers moved into mxu_arr, because the drain proofs then took
 about a fifth longer.
 
@@ -1401,11 +1401,13 @@ Every build compiles the fast code of the model at -O1 (``OPT_FAST``) instead of
 Verilator's make file. At -Os the largest function of the top-level bench with coverage, the
 nonblocking updates of the design in one function of about 20,000 lines, took 238 s to compile,
 and at -O1 it took 18 s. We verilated the bench once with coverage and compiled the same sources
-both ways on two jobs beside a layout (load average 15 to 20 on 8 cores). The 287 fast files
-took 1,532 s of compile time at -Os and 1,068 s at -O1, and the 496 slow files, at -O0 in both,
-913 s. The longest file at -O1 is a test class of 59 s. The runs did not get slower: side by side on the
-two builds, ``crand_mem.66`` took 78.3 s at -Os and 66.8 s at -O1, and ``reset_sweep.86`` 129.3 s
-and 109.2 s, with identical coverage data files.
+both ways (``make -j2 -f Vtb_top.mk``, with ``OPT_FAST=-O1`` for the second) beside a layout, at
+a load average of 15 to 20 on 8 cores. The 287 fast files took 1,532 s of compile time at -Os and
+1,068 s at -O1, and the 496 slow files, at -O0 in both, 913 s. The longest file at -O1 is a test
+class of 59 s. The runs did not get slower: side by side on the two builds, ``crand_mem.66`` took
+78.3 s at -Os and 66.8 s at -O1, and ``reset_sweep.86`` 129.3 s and 109.2 s, with identical
+coverage data files. ``tb_res_lane`` was then built through ``run_tests.sh`` with the new option
+and passed.
 
 The test list gives each test and its seed. A test is built and run from the repository root:
 
