@@ -1430,12 +1430,20 @@ stimulus. It is part of ``make ci``. A task passes only when sby exits with PASS
 agrees. A failed, undecided or timed-out task, a crash, or a task that leaves no result fails the
 target. Every sby process (a prove task runs two, base case and induction) takes one job
 slot. The slots are ``FORMAL_JOBS`` (every core by default) when the target runs alone, and the
-caller's under ``make -j``. When every slot is taken, the induction of a task waits for its base
-case to end, so on a full machine a prove task takes the sum of the two. An array task has a limit
-of 1,200 seconds and a sequencer task 900 seconds (the sby files, and ``FORMAL_TIMEOUT`` for the
-wall clock around them), and ``PROOFS`` selects tasks by name. The array limit was raised from
+caller's under ``make -j``. In ``make ci`` the target starts once the top-level bench is built.
+When every slot is taken, the induction of a task waits for its base case to end, so on a full
+machine a prove task takes the sum of the two. An array task has a limit of 1,200 seconds and a
+sequencer task 900 seconds (the sby files, and ``FORMAL_TIMEOUT`` for the wall clock around
+them), and ``PROOFS`` selects tasks by name. The array limit was raised from
 900 seconds when the operand registers moved into mxu_arr, because the drain proofs then took
 about a fifth longer.
+
+The INT drain tasks (drain0 and drain1) run smtbmc with bitwuzla, and every other prove task with
+yices. One sby process at a time beside a layout (load average near 20), drain0 took 351 s in
+bitwuzla (base case 22 s, induction 324 s) against 512 s in yices (91 s and 413 s). With base
+case and induction side by side, as ``dv/formal/run.sh`` runs them, drain0 passed in 353 s and
+drain1 in 365 s in bitwuzla at the same load. The base case of drainfp0 had not ended after six
+minutes in bitwuzla, so the FP drain tasks stay in yices.
 
 Both harnesses are reduced builds that keep 16 steps an op. The sequencer harness builds
 ``mxu_seq`` at ROWS = 2. It drives the core port freely and passes on a load-store completion or a
@@ -1709,9 +1717,10 @@ Mutants
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv``, a one-line fault, to its own copy
 of the tree and runs the row's unit testbench on that copy, built at a 4x4 array with the C++ at
--O0. A row is killed when its test fails, and the test must first pass on an unchanged copy. A
-build error or a run past the wall-clock limit is no kill. At most two rows are waived, each with
-a reason and an equivalence proof that runs every time.
+-O0. Under ``make -j`` two rows are built and run at a time. A row is killed when its test
+fails, and the test must first pass on an unchanged copy. A build error or a run past the
+wall-clock limit is no kill. At most two rows are waived, each with a reason and an equivalence
+proof that runs every time.
 
 ``dv/mutants/draw.sh`` draws the rows. For each quota of a unit and a class it shuffles the
 eligible lines of the unit's files with a fixed seed and applies the first operator of
@@ -1842,6 +1851,21 @@ Running
 - ``UNIT_SIZE``, the array size (ROWS = COLS) of ``tb_arr`` and ``tb_res``, full size by default.
   Their 2x2 runs ``tb_arr_2`` and ``tb_res_2`` are built whatever the setting
 - ``CXX_OPT``, the C++ optimization of every build (for example ``-O0``)
+- ``STEPS``, ``top`` to make the top-level build alone and ``run`` to run the tests on the build
+  that a ``top`` step left in the same folder. ``make ci`` uses the two steps, so that the proofs
+  can wait for the top-level build.
+
+Every build compiles the fast code of the model at -O1 (``OPT_FAST``) instead of the -Os of
+Verilator's make file. At -Os the largest function of the top-level bench with coverage, the
+nonblocking updates of the design in one function of about 20,000 lines, took 238 s to compile,
+and at -O1 it took 18 s. We verilated the bench once with coverage and compiled the same sources
+both ways (``make -j2 -f Vtb_top.mk``, with ``OPT_FAST=-O1`` for the second) beside a layout, at
+a load average of 15 to 20 on 8 cores. The 287 fast files took 1,532 s of compile time at -Os and
+1,068 s at -O1, and the 496 slow files, at -O0 in both, 913 s. The longest file at -O1 is a test
+class of 59 s. The runs did not get slower: side by side on the two builds, ``crand_mem.66`` took
+78.3 s at -Os and 66.8 s at -O1, and ``reset_sweep.86`` 129.3 s and 109.2 s, with identical
+coverage data files. ``tb_res_lane`` was then built through ``run_tests.sh`` with the new option
+and passed.
 
 The test list gives each test and its seed. A test is built and run from the repository root:
 

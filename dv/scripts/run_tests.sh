@@ -9,13 +9,24 @@ limit=${TEST_TIMEOUT:-300}
 known_list=dv/tests/known_issues.txt
 top_list=dv/tests/tests.list
 coverage=${COVERAGE:-0}
+# STEPS=top makes the top-level build alone, and a later STEPS=run into the same folder
+# takes that build. make ci builds the top-level bench this way ahead of the proofs.
+steps=${STEPS:-all}
 
 # A closing line can also come through the message of $fatal.
 result_line='(^|: )RESULT: (PASS|FAIL)'
-export out jobs limit result_line coverage
+case $steps in
+  all | top | run) ;;
+  *) echo "STEPS must be top or run"; exit 1 ;;
+esac
+export out jobs limit result_line coverage steps
 mkdir -p "$out/logs" "$out/status"
-rm -f "$out"/status/*
-if ((coverage)); then
+if [[ $steps == run ]]; then
+  find "$out/status" -type f ! -name build_top -delete
+else
+  rm -f "$out"/status/* "$out/top_step"
+fi
+if ((coverage)) && [[ $steps != top ]]; then
   mkdir -p "$out/dat"
   rm -f "$out"/dat/*.dat
 fi
@@ -82,11 +93,17 @@ build_one() {
     echo 1 >"$out/status/build_$name"
     return 0
   fi
+  # The run step takes the top-level build of the top step, and a failed one fails its runs.
+  if [[ $steps == run && $name == top && -f $out/top_step && -f $out/status/build_top ]]; then
+    return 0
+  fi
   local rc=0 start=$SECONDS
   local flags=()
   ((coverage)) && flags=(--coverage-line --coverage-user)
-  verilator --binary --timing --assert -Wno-fatal -O2 ${CXX_OPT:+-CFLAGS "$CXX_OPT"} "${flags[@]}" \
-    --top-module "$top" "$@" \
+  # Fast code at -O1, because -Os takes minutes on the largest functions of the top-level
+  # bench. CXX_OPT comes later on the compiler line and wins.
+  verilator --binary --timing --assert -Wno-fatal -O2 -MAKEFLAGS OPT_FAST=-O1 \
+    ${CXX_OPT:+-CFLAGS "$CXX_OPT"} "${flags[@]}" --top-module "$top" "$@" \
     -Mdir "$out/$name" >"$out/logs/build_$name.log" 2>&1 || rc=$?
   echo "$rc" >"$out/status/build_$name"
   echo "built $name in $((SECONDS - start)) s, exit $rc"
@@ -131,11 +148,15 @@ export -f run_one
 # Every build and run is a target of one make file, so a run starts as soon as its own
 # build is done. The top-level build goes first, because most runs wait for it. Under
 # make -j all jobs, and the C++ compiles inside the builds, share the caller's job slots.
+# The unit builds go one after another. A build that waits for a free Verilator holds its
+# job slot, and a machine may run only a few Verilator builds at once.
 awk '
   { gsub(/\$/, "$$") }
   FNR == NR {
     build[++count] = $1
-    rule[$1] = sprintf("build_%s:\n\t+@bash -c '\''build_one $$1'\'' _ '\''%s'\''\n", $1, $0)
+    rule[$1] = sprintf("build_%s:%s\n\t+@bash -c '\''build_one $$1'\'' _ '\''%s'\''\n", $1,
+      ($1 != "top" && last != "") ? " | build_" last : "", $0)
+    if ($1 != "top") last = $1
     next
   }
   {
@@ -144,15 +165,22 @@ awk '
       ($2 in rule) ? " build_" $2 : "", $0)
   }
   END {
-    order = ("top" in rule) ? " build_top" : ""
+    first = ("top" in rule) ? " build_top" : ""
+    order = first
     for (i = 1; i <= count; i++) if (build[i] != "top") order = order " build_" build[i]
-    printf "all:%s%s\n", order, runs
+    printf "all:%s%s\ntop:%s\n", order, runs, first
     for (i = 1; i <= count; i++) printf "%s", rule[build[i]]
     printf "%s", rules
   }' "$out/builds.txt" "$out/runs.txt" >"$out/tests.mk"
 slots=(-j "$jobs")
 [[ ${MAKEFLAGS:-} == *jobserver-auth=* ]] && slots=()
-make -s -k "${slots[@]}" -f "$out/tests.mk" || true
+goal=all
+[[ $steps == top ]] && goal=top
+make -s -k "${slots[@]}" -f "$out/tests.mk" "$goal" || true
+if [[ $steps == top ]]; then
+  touch "$out/top_step"
+  exit 0
+fi
 
 # REPORT
 passed=0

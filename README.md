@@ -71,10 +71,14 @@ run, coverage check, proof task and mutant.
 | make arr_full | mxu_arr at full size through global routing, with its wire figures, outside CI |
 | make gl | the 4x4 netlist from unknown state in Icarus with one INT8 tile multiply, outside CI |
 
-.ci/run calls `make -k -j N --output-sync=target ci`, where N is the number of cores. The five
-targets run side by side, and every build, C++ compile, test run, sby process and mutant job inside
-them takes one of the same N job slots. The top-level build starts first, and each test run starts
-as soon as its own build is done. A target run alone takes `JOBS` slots (make test and
+.ci/run calls `make -k -j N --output-sync=target ci`, where N is the number of cores. Lint, elab,
+mutants and the top-level build with coverage start together, and every build, C++ compile, test
+run, sby process and mutant job takes one of the same N job slots. The proofs and the coverage runs
+start once the top-level build is done, because long proof tasks would otherwise hold most of the
+slots through its C++ compile, and the coverage runs take that build. Each test run starts as soon
+as its own build is done. The unit builds of the coverage runs go one at a time and the mutant jobs
+two at a time, because a build that waits for a free Verilator still holds its slot, and a machine
+may run only a few Verilator builds at once. A target run alone takes `JOBS` slots (make test and
 make coverage), `FORMAL_JOBS` (make formal) or `PARALLEL` (make mutants), every core by default, or
 the caller's slots under `make -j`.
 
@@ -397,7 +401,10 @@ The block has these open items. No test in the suite fails, and the known-issues
   the new enable path, and the figures in Layout are those of the single net.
 - .ci/run took 44 min 44 s in its last run, past the half hour, beside the detailed routing of
   mxu_res_4 and a gate-level synthesis. Two runs before, beside one layout run at low priority
-  and with 79 test runs against 113, it took 24 min 26 s.
+  and with 79 test runs against 113, it took 24 min 26 s. Since then the builds compile their fast
+  C++ at -O1, make ci builds the top-level bench ahead of the proofs, and the coverage unit builds
+  and the mutant jobs hold at most three job slots while they wait for a Verilator. .ci/run has
+  not been run with these changes, so its time is not measured.
 - No mutant run shows that the checks of the reset tests catch a fault. In reset_mem a STORE was
   cut halfway through its rows in only 3 and 1 rounds (seeds 116 and 117), and crand_reset still
   accepts the first op after a reset in any later cycle, because its random gaps and flushes can
