@@ -10,6 +10,10 @@ class mxu_tb_core;
   bit trap_seen;
   int flush_at = -1;  // cycle of the next planned flush
   bit hold;  // the test holds the program back
+  bit prompt_after_reset;  // offer the first op after a reset without a drawn gap
+  bit prompt;  // set by a reset until the next offer
+  bit no_flush;  // the env suppresses a drawn flush in the driven cycle
+  int overrides;  // offers or flushes that the draw alone would have changed
   int numbers;
   id_t next_id;
 
@@ -62,13 +66,23 @@ class mxu_tb_core;
       flush_at = -1;
     end else if (cfg.flush_per_mille > 0 && $urandom_range(999, 0) < cfg.flush_per_mille) begin
       flush = 1'b1;
+      if (no_flush) begin
+        flush = 1'b0;
+        overrides++;
+      end
     end
 
-    if (offer == null && !hold && prog_q.size() > 0 && $urandom_range(99, 0) >= cfg.gap_pct) begin
-      prog_t p = prog_q.pop_front();
-      offer = new(p.u, p.number);
-      offer.u.id = alloc_id();
-      live[offer.u.id] = offer;
+    // The gap is drawn even when the prompt overrides it, so the draws stay the same.
+    if (offer == null && !hold && prog_q.size() > 0) begin
+      bit gap = $urandom_range(99, 0) < cfg.gap_pct;
+      if (gap && prompt) overrides++;
+      if (!gap || prompt) begin
+        prog_t p = prog_q.pop_front();
+        offer = new(p.u, p.number);
+        offer.u.id = alloc_id();
+        live[offer.u.id] = offer;
+        prompt = 1'b0;
+      end
     end
     valid = (offer != null);
     if (valid) uop = offer.u;
@@ -155,6 +169,7 @@ class mxu_tb_core;
     discarded.delete();
     faulted_q.delete();
     offer     = null;
+    prompt    = prompt_after_reset;
     trap_seen = 1'b0;
     flush_at  = -1;
     valid     = 1'b0;

@@ -232,6 +232,7 @@ class mxu_tb_env;
     rst_n = next_rst_n;
 
     lsu.plan(cycle + 1);
+    core.no_flush = core.prompt_after_reset && reset_end_cycle == cycle + 1;
     core.plan(cycle + 1);
     if (cfg.flush_on_fault && lsu.rsp_valid && lsu.rsp.fault && !lsu.rsp_stale) core.flush = 1'b1;
     if (rst_n && lsu.idle) mem_idle_seen = 1'b1;

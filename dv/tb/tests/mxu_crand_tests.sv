@@ -260,6 +260,8 @@ package mxu_tb_crand_tests_pkg;
   // RESETS IN MID-TRAFFIC
   // Each round draws a new configuration and stream, and all but the last end in a
   // reset at a random point. Tiles are undefined after reset, so each round preloads.
+  // The core offers the first op of a round in the first cycle after the reset, whatever
+  // gap or flush it draws there.
   class crand_reset_test extends crand_test;
     int rounds = 4;
     int busy_resets;
@@ -267,6 +269,7 @@ package mxu_tb_crand_tests_pkg;
     function new(mxu_tb_env env, string name);
       super.new(env, name, 120);
       allow_faults(0, 6, 0, 3);
+      env.core.prompt_after_reset = 1'b1;
     endfunction
 
     task reset_now();
@@ -292,9 +295,12 @@ package mxu_tb_crand_tests_pkg;
         preload();
         stream(ops);
         if (round > 0) begin
+          int accept_at;
           env.wait_issue(first, first_issue);
-          require(env.accept_of.exists(first) && env.accept_of[first] >= env.reset_end_cycle,
-                  "the first op after reset was not accepted");
+          accept_at = env.accept_of.exists(first) ? env.accept_of[first] : -1;
+          require(accept_at == env.reset_end_cycle, $sformatf(
+                  "round %0d: first op after reset taken %0d cycles after reset ended, expected 0",
+                  round, accept_at - env.reset_end_cycle));
         end
 
         if (round < rounds - 1) begin
@@ -304,6 +310,8 @@ package mxu_tb_crand_tests_pkg;
       end
       settle();
       tally();
+      $display("first offers after reset that a drawn gap or flush would have moved: %0d",
+               env.core.overrides);
       env.sb.compare_memory();
       require_compared(ROWS);
       require(busy_resets > 0, "no reset met traffic in flight");
