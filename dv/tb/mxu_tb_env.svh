@@ -16,6 +16,8 @@ class mxu_tb_env;
   int reset_end_cycle = -1;  // first cycle out of reset
   bit trace;  // print every port event
   bit ready_in_reset;  // the LSU model may raise i_mem_req_ready in reset
+  int reset_cycles;  // cycles of the current reset so far
+  bit accepted_since_reset;
 
   // samples of the cycle that just ended
   bit s_ready;
@@ -98,10 +100,12 @@ class mxu_tb_env;
 
     if (trace) trace_cycle();
     if (!rst_n) begin
+      reset_cycles++;
       reset_cycle();
       lsu.retire(cycle);
       return;
     end
+    reset_cycles = 0;
 
     // LSU response of this cycle, which the unit drops until it saw i_mem_idle
     if (lsu.rsp_valid && !lsu.rsp_stale) sb.response(lsu.rsp);
@@ -155,6 +159,7 @@ class mxu_tb_env;
     end
 
     sb.idle_check(s_idle, s_issued_valid, core.pending_q.size());
+    if (!s_idle && !accepted_since_reset) error("o_idle low after reset with no op accepted since");
 
     // issue handshake and flush
     if (core.valid && s_ready && !core.flush) begin
@@ -162,6 +167,7 @@ class mxu_tb_env;
       core.accepted(cycle);
       sb.accepted();
       s_accepted = 1'b1;
+      accepted_since_reset = 1'b1;
     end
     if (core.flush) begin
       flush_cycles.push_back(cycle);
@@ -184,6 +190,12 @@ class mxu_tb_env;
   function void reset_cycle();
     if (s_ready) error("o_uop_ready high in reset");
     if (s_req_valid) error("LSU request in reset");
+    accepted_since_reset = 1'b0;
+
+    // In the first reset cycle o_idle still shows the state before the reset, and it is
+    // high from the second.
+    if (reset_cycles == 1 && cycle > 1) sb.idle_check(s_idle, 1'b0, core.pending_q.size());
+    if (reset_cycles > 1 && !s_idle) error($sformatf("o_idle low in reset cycle %0d", reset_cycles));
 
     // The power-on cycle is exempt, because registers hold no state before the first reset.
     if ((s_issued_valid || s_done_valid || s_trap_valid || s_result_valid) && cycle > 1) begin
