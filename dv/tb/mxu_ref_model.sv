@@ -66,6 +66,9 @@ package mxu_ref_pkg;
 
     // IN-FLIGHT BOOKKEEPING
     mem_op_t               mem_ops      [      $];
+    row_data_t             store_old    [longint unsigned];  // a STORE row's bytes at its issue
+    row_data_t             store_old_known[longint unsigned];
+    int                    unsent_rows;  // rows of cut STOREs never sent, with known old bytes
     fault_t                faults       [      $];
     result_t               results      [      $];
     row_data_t             results_known[      $];
@@ -95,6 +98,8 @@ package mxu_ref_pkg;
         if (mem_ops[n].write) forget_store_rows(mem_ops[n], mem_ops[n].start_row);
       end
       mem_ops.delete();
+      store_old.delete();
+      store_old_known.delete();
       faults.delete();
       results.delete();
       results_known.delete();
@@ -227,6 +232,15 @@ package mxu_ref_pkg;
       op.start_row = u.row;
       mem_ops.push_back(op);
 
+      if (op.write) begin
+        for (int r = int'(u.row); r < ROWS; r++) begin
+          row_data_t known;
+          row_data_t d = mem_read_mask(row_address(op, r), known);
+          store_old[old_key(op.seq, r)]       = d;
+          store_old_known[old_key(op.seq, r)] = known;
+        end
+      end
+
       for (int r = int'(u.row); r < ROWS; r++) begin
         addr_t row_addr = row_address(op, r);
         if (op.write) begin
@@ -243,12 +257,67 @@ package mxu_ref_pkg;
       end
     endfunction
 
+    static function longint unsigned old_key(longint unsigned seq, int row);
+      return seq * longint'(ROWS) + longint'(row);
+    endfunction
+
+    function void forget_old(longint unsigned seq);
+      for (int r = 0; r < ROWS; r++) begin
+        store_old.delete(old_key(seq, r));
+        store_old_known.delete(old_key(seq, r));
+      end
+    endfunction
+
     static function addr_t row_address(mem_op_t op, int row);
       return op.base + addr_t'(row) * op.stride;
     endfunction
 
     function void forget_store_rows(mem_op_t op, row_idx_t first);
       for (int r = int'(first); r < ROWS; r++) mem_forget(row_address(op, r));
+    endfunction
+
+    // A STORE cut by reset wrote the rows whose requests were taken and answered without a
+    // fault. Rows never sent keep their old bytes, and rows sent and not answered are unknown.
+    function void cut_store(id_t id, logic [ROWS-1:0] written, logic [ROWS-1:0] sent);
+      int found = -1;
+      longint unsigned key = 0;
+      mem_op_t op;
+      foreach (mem_ops[n]) begin
+        if (found < 0 && mem_ops[n].id == id && mem_ops[n].write) found = n;
+      end
+      if (found >= 0) key = old_key(mem_ops[found].seq, int'(mem_ops[found].start_row));
+      if (found < 0 || !store_old.exists(key)) begin
+        note_error($sformatf("reset cuts a STORE with id %0d that the model does not hold", id));
+        return;
+      end
+      op = mem_ops[found];
+
+      // old bytes first, then the rows that landed, in row order
+      for (int r = int'(op.start_row); r < ROWS; r++) begin
+        addr_t row_addr = row_address(op, r);
+        row_data_t d = store_old[old_key(op.seq, r)];
+        row_data_t known = store_old_known[old_key(op.seq, r)];
+        for (int n = 0; n < ROW_BYTES; n++) begin
+          if (&known[8*n+:8]) mem_bytes[row_addr+addr_t'(n)] = d[8*n+:8];
+          else mem_bytes.delete(row_addr + addr_t'(n));
+        end
+      end
+      for (int r = int'(op.start_row); r < ROWS; r++) begin
+        addr_t row_addr = row_address(op, r);
+        if (written[r]) begin
+          for (int n = 0; n < ROW_BYTES; n++) begin
+            if (&tile_known[op.tile][r][8*n+:8])
+              mem_bytes[row_addr+addr_t'(n)] = tile_data[op.tile][r][8*n+:8];
+            else mem_bytes.delete(row_addr + addr_t'(n));
+          end
+        end else if (sent[r]) begin
+          mem_forget(row_addr);
+        end else if (store_old_known[old_key(op.seq, r)] == '1) begin
+          unsent_rows++;
+        end
+      end
+      forget_old(op.seq);
+      mem_ops.delete(found);
     endfunction
 
     // MEMORY DONE
@@ -285,6 +354,7 @@ package mxu_ref_pkg;
         note_error($sformatf(
                    "id %0d reports row %0d cause %0d without a fault", d.id, d.row, d.cause));
       end
+      forget_old(mem_ops[found].seq);
       mem_ops.delete(found);
     endfunction
 

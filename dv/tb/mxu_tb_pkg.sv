@@ -94,6 +94,7 @@ package mxu_tb_pkg;
     bit       done;
     int       next_row;  // row of the next request
     int       open_rows;  // requests without a response
+    logic     [ROWS-1:0] clean_rows;  // rows answered without a fault
     int       last_rsp_cycle                             = -1;
     bit       fault;
     row_idx_t fault_row;

@@ -119,6 +119,7 @@ class mxu_tb_scoreboard;
     if (op.is_mem()) begin
       op.next_row    = int'(op.u.row);
       op.open_rows   = 0;
+      op.clean_rows  = '0;
       op.fault       = 1'b0;
       op.fault_row   = '0;
       op.fault_cause = '0;
@@ -203,6 +204,7 @@ class mxu_tb_scoreboard;
 
     tag_op[r.tag] = null;
     op.open_rows--;
+    if (!r.fault) op.clean_rows[row] = 1'b1;
     op.last_rsp_cycle = cycle;
     if (r.fault && (!op.fault || row < int'(op.fault_row))) begin
       op.fault       = 1'b1;
@@ -365,7 +367,17 @@ class mxu_tb_scoreboard;
     return mem_q.size() == 0 && result_q.size() == 0;
   endfunction
 
+  // A STORE cut by reset leaves the rows that the LSU took and answered, and every row
+  // of it is compared at the end, those that it never sent with their old bytes.
   function void reset();
+    foreach (mem_q[n]) begin
+      mxu_tb_op op = mem_q[n];
+      logic [ROWS-1:0] sent = '0;
+      if (op.u.op != OP_STORE) continue;
+      for (int r = int'(op.u.row); r < op.next_row; r++) sent[r] = 1'b1;
+      model.cut_store(op.u.id, op.clean_rows, sent);
+      for (int r = int'(op.u.row); r < ROWS; r++) check_addr[row_addr(op.u, r)] = 1'b1;
+    end
     mem_q.delete();
     result_q.delete();
     foreach (tag_op[t]) tag_op[t] = null;
