@@ -18,9 +18,19 @@ package mxu_tb_reset_tests_pkg;
   localparam int SLOW_ROW = 9;
   localparam int SLOW_LATENCY = 20;
   localparam int FIRST_KINDS = 4;
+  localparam int AIM_LIMIT = 5000;  // cycles to wait for the event that a cut is aimed at
+  localparam int STORE_AIM_MIN = 2;  // cut offsets from the first STORE request
+  localparam int STORE_AIM_MAX = 16;
   // The coverage enum of FP32 classes also has a member FP32_SNAN (value 5), and Verilator
   // takes that one for the bare name without a warning, so the word is named by its package.
   localparam logic [31:0] SNAN_WORD = mxu_tb_csr_tests_pkg::FP32_SNAN;
+
+  // Point that the cut of a reset_mem round is counted from
+  typedef enum int {
+    AIM_OFFER,  // the first offer of the traffic
+    AIM_STORE,  // the first STORE request
+    AIM_FAULT  // the faulted response
+  } aim_e;
 
   // Op offered in the first cycle after reset
   typedef enum int {
@@ -162,6 +172,7 @@ package mxu_tb_reset_tests_pkg;
           "ready high in a reset cycle",
           "response in a reset cycle",
           "flush in a reset cycle",
+          "flush in the last reset cycle",
           "old response in the first cycle after",
           "i_mem_idle high in the first cycle after",
           "i_mem_idle low in the first cycle after",
@@ -226,6 +237,7 @@ package mxu_tb_reset_tests_pkg;
       if (env.lsu.rsp_valid && env.lsu.rsp.fault) count("faulted response in a reset cycle");
       if (env.core.valid) count("op offered in a reset cycle");
       if (env.core.flush) count("flush in a reset cycle");
+      if (env.core.flush && env.reset_left == 0) count("flush in the last reset cycle");
     endfunction
 
     function void after_reset();
@@ -579,11 +591,12 @@ package mxu_tb_reset_tests_pkg;
 
   // RESET IN LOAD AND STORE TRAFFIC
   // Three overlapping LOADs, one with a faulted row, and two STOREs queued behind them run
-  // under request backpressure and are cut by a reset, one point a round, spread over the
-  // traffic. The rounds take three response modes in turn: responses as drawn, every
-  // response held from the first offer to the first cycle after the reset, so that the tags
-  // run out, and responses held from the first reset cycle to 8 cycles after the reset. The
-  // program after the reset loads the tiles of the cut LOADs from other data and stores
+  // under request backpressure and are cut by a reset, one a round. The LSU answers as
+  // drawn, holds every response from the first offer to the first cycle after the reset, so
+  // that the tags run out, or holds them from the first reset cycle to 8 cycles after the
+  // reset. Rounds that hold every response are cut at points spread over the traffic. The
+  // others are cut a few cycles after the first STORE request, except two that are cut two
+  // cycles after the faulted response. The program after the reset loads the tiles of the cut LOADs from other data and stores
   // them. When it starts with a ZERO of C1, the STORE of C1 behind it reads the tile while
   // old responses of the cut LOAD of C1 still arrive, so one that reached the tile shows.
   class reset_mem_test extends mxu_reset_base_test;
@@ -595,6 +608,8 @@ package mxu_tb_reset_tests_pkg;
     first_e kind;  // first op after the reset of this round
     int first_request = -1;  // first LSU request after the last reset
     int first_mem_idle = -1;  // first cycle out of reset with i_mem_idle high
+    int store_cuts;  // rounds whose reset came inside the rows of a STORE
+    int store_aims;
 
     function new(mxu_tb_env env, string name, int reset_lengths[$], int points);
       super.new(env, name);
@@ -646,6 +661,7 @@ package mxu_tb_reset_tests_pkg;
       foreach (env.sb.mem_q[n]) begin
         if (env.sb.mem_q[n].next_row > int'(env.sb.mem_q[n].u.row) &&
             env.sb.mem_q[n].next_row < ROWS) begin
+          if (env.sb.mem_q[n].u.op == OP_STORE) store_cuts++;
           count((env.sb.mem_q[n].u.op == OP_STORE) ? "STORE part sent" : "LOAD part requested");
         end
       end
@@ -695,7 +711,12 @@ package mxu_tb_reset_tests_pkg;
     endfunction
 
     // THE TRAFFIC
+    // The STORE destinations hold known bytes, so rows that a cut STORE never sent are
+    // compared with them.
     function void push_traffic();
+      for (int r = 0; r < 2 * 64; r++) begin
+        env.mem_write(MEM_SINK_AREA + addr_t'(r * ROW_BYTES), rand_row());
+      end
       fill(MEM_SOURCE_AREA);
       env.lsu.add_fault(MEM_SOURCE_AREA + 64'h1000 + 7 * ROW_BYTES, 4'd5);
       void'(env.push(mk_load(4, MEM_SOURCE_AREA)));
@@ -719,14 +740,15 @@ package mxu_tb_reset_tests_pkg;
     endfunction
 
     // ONE ROUND
-    task round(int k, int length, int mode, output int span);
+    task round(int k, int length, int mode, aim_e aim, output int span);
       int after;
       int csrs[$];
       int start;
+      int cut;
       int traps;
       int accept_at;
-      string what = $sformatf("reset at offset %0d for %0d cycles, response mode %0d", k, length,
-                              mode);
+      string what = $sformatf("reset at offset %0d from %s for %0d cycles, response mode %0d", k,
+                              aim.name(), length, mode);
 
       // The unit is idle and holds the images of this round.
       kind = first_e'(rounds % FIRST_KINDS);
@@ -746,19 +768,34 @@ package mxu_tb_reset_tests_pkg;
         return;
       end
 
-      for (int c = start + k - 2; c <= start + k + length; c++) begin
-        while (env.cycle < c) env.wait_cycles(1);
-        if (c == start + k - 2) begin
-          after = push_after(kind, csrs);
-          push_check();
-          env.reset_left = length;
-          if (mode == 1) env.lsu.hold_until = start + k + length;
-          if (mode == 2) env.lsu.hold_until = start + k + length + 8;
+      // A reset set now begins two cycles later.
+      if (aim == AIM_OFFER) begin
+        while (env.cycle < start + k - 2) env.wait_cycles(1);
+      end else begin
+        int seen = -1;
+        while (seen < 0 && env.cycle < start + AIM_LIMIT) begin
+          env.wait_cycles(1);
+          if (aim == AIM_STORE && env.s_req_valid && env.s_req.write) seen = env.cycle;
+          if (aim == AIM_FAULT) seen = env.sb.freeze_cycle;
         end
+        if (seen < 0) begin
+          fail($sformatf("%s: no %s within %0d cycles", what, aim.name(), AIM_LIMIT));
+          return;
+        end
+        while (env.cycle < seen + k) env.wait_cycles(1);
+        store_aims += int'(aim == AIM_STORE);
       end
-      require(reset_start == start + k, $sformatf(
-              "%s: reset began %0d cycles after the first offer", what, reset_start - start));
-      require(env.reset_end_cycle == start + k + length, $sformatf(
+      cut = env.cycle + 2;
+      after = push_after(kind, csrs);
+      push_check();
+      env.reset_left = length;
+      if (mode == 1) env.lsu.hold_until = cut + length;
+      if (mode == 2) env.lsu.hold_until = cut + length + 8;
+      while (env.cycle < cut + length) env.wait_cycles(1);
+      require(reset_start == cut, $sformatf(
+              "%s: reset began %0d cycles after it was set, expected 2", what,
+              reset_start - cut + 2));
+      require(env.reset_end_cycle == cut + length, $sformatf(
               "%s: reset did not end as planned", what));
       require(first_after == env.reset_end_cycle, $sformatf(
               "%s: first cycle after reset not seen", what));
@@ -813,7 +850,7 @@ package mxu_tb_reset_tests_pkg;
       images(loads);
       foreach (loads[n]) void'(env.push(loads[n]));
       settle();
-      round(-1, 0, 0, span);
+      round(-1, 0, 0, AIM_OFFER, span);
       $display("traffic runs %0d cycles without a reset", span);
       require(env.trap_cycles.size() == 1, "the traffic did not trap once without a reset");
       settle();
@@ -823,9 +860,20 @@ package mxu_tb_reset_tests_pkg;
       step = (span + 4 + points - 1) / points;
       cuts.push_back(1);
       for (int k = 2 + $urandom_range(step - 1, 0); k <= span + 4; k += step) cuts.push_back(k);
+      // Every fourth round holds every response and keeps the spread point, because no STORE
+      // is sent before its reset. It also offers a ZERO of C1 first, so old responses of C1
+      // meet it.
       foreach (cuts[n]) begin
         int unused;
-        round(cuts[n], lengths[rounds%lengths.size()], rounds % 3, unused);
+        int mode = (n % 4 == 3) ? 1 : (n % 4 == 2) ? 2 : 0;
+        int length = lengths[n%lengths.size()];
+        if (n == 0 || mode == 1) begin
+          round(cuts[n], length, mode, AIM_OFFER, unused);
+        end else if (n == 2 || n == 6) begin
+          round(0, length, mode, AIM_FAULT, unused);
+        end else begin
+          round($urandom_range(STORE_AIM_MAX, STORE_AIM_MIN), length, mode, AIM_STORE, unused);
+        end
         settle();
       end
 
@@ -834,6 +882,13 @@ package mxu_tb_reset_tests_pkg;
         require(tally.exists(required[n]), $sformatf("no round with %s", required[n]));
       end
       $display("%0d rounds, traffic of %0d cycles", rounds, span);
+      $display("rounds cut inside the rows of a STORE: %0d of %0d, %0d of them aimed at it",
+               store_cuts, rounds, store_aims);
+      $display("rows of cut STOREs never sent and compared with their old bytes: %0d",
+               env.model.unsent_rows);
+      require(2 * store_cuts > rounds, $sformatf(
+              "only %0d of %0d rounds cut a STORE inside its rows", store_cuts, rounds));
+      require(env.model.unsent_rows > 0, "no row of a cut STORE was left unsent and compared");
     endtask
   endclass
 
