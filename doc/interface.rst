@@ -300,15 +300,22 @@ Reset
 
 There is one clock domain, so the whole block resets together. Reset clears the queue, the scoreboard,
 the slots, the memory contexts, the tags, the chain state and the registers (to the values in the
-register table). Tile contents are undefined after reset.
+register table). Tile contents are undefined after reset. A reset of one cycle is complete, and a
+longer reset leaves the same state.
 
-- While ``i_rst_n`` is low, ``o_uop_ready`` and ``o_mem_req_valid`` are low and responses are dropped.
-  Every report output is low from the first reset cycle onward.
+- While ``i_rst_n`` is low, ``o_uop_ready`` and ``o_mem_req_valid`` are low, responses are dropped
+  and ``i_flush`` is ignored. Every report output is low from the first reset cycle onward.
+- In the first reset cycle ``o_idle`` still shows the state before the reset, so it can be high or
+  low. It is high from the second reset cycle, and after reset it stays high until an op is
+  accepted.
+- ``o_uop_ready`` is high in the first cycle after reset, so an op offered in that cycle is accepted
+  in it. A flush in the last reset cycle does not change this.
 - After reset, the MXU sends no request and drops every response until it has seen ``i_mem_idle``
-  high. The core may send an op in the first cycle after reset, and it is accepted when
-  ``o_uop_ready`` is high.
-- Requests and responses of ops that were in flight at reset are lost. The core treats every op
-  without a report as not executed.
+  high.
+- Ops that were in flight at reset give no further report, and the core treats every op without a
+  report as not executed. A request that the LSU took before reset is carried out by the LSU, and
+  its response is dropped. A STORE cut by reset has therefore written the rows whose requests were
+  taken before the first reset cycle and did not fault, and no other row.
 
 Registers
 ---------
