@@ -24,7 +24,9 @@ as a second thread that pushes micro-ops and waits on the loop.
   restart row, and then every op that was sent and not issued. A flush at any other time re-sends
   the discarded ops in the same way. Random flushes can be enabled per test. A test can also
   queue a program that the core offers from the next reset on, so that its first op is offered in
-  the first cycle after a reset of any length.
+  the first cycle after a reset of any length. In crand_reset the core offers the first op after
+  a reset without a gap and draws no flush in the first cycle after the reset. It still makes the
+  draws of those cycles and counts the ones that it overrode.
 - The LSU model keeps a byte memory, takes requests under a random ready, and answers each after a
   random latency (uniform 4 to 30 cycles by default), picking a random response among those that
   are due and inside the reorder window, so responses are reordered. Writes land in request order
@@ -47,7 +49,10 @@ as a second thread that pushes micro-ops and waits on the loop.
   The CSRR must be in that count, so a read that finds none is a model error and fails the
   test. Every bit of a STATUS read is compared. At the end of each test every tile is stored to
   memory and FFLAGS is read, and every memory row written by the test or the unit is compared
-  with the model.
+  with the model. A STORE cut by reset keeps in the model the rows that the LSU took and
+  answered without a fault. Its rows that were never sent take back the bytes that they held
+  before the STORE issued, and rows sent and not answered become unknown. Every row of such a
+  STORE is compared at the end.
 - The coverage object ``mxu_tb_cov`` samples the covergroups of the test plan. The scoreboard
   calls it at every issue (before the model takes the op) and every done report, and the loop
   calls it once a cycle with the port samples. Hazard waits are derived by applying the issue
@@ -198,6 +203,9 @@ Checks made in every test
    * - ``o_idle`` is never high with an op queued or issuing, a memory op or MMA in flight, or a
        trap pending, and it is high at the end
      - ports
+   * - ``o_idle`` follows that rule in the first reset cycle, is high from the second, and stays
+       high after reset until an op is accepted
+     - reset
    * - request held until taken, no tag reused while outstanding, at most 32 outstanding
      - LSU contract
    * - no ready, request or report during reset, and no request before ``i_mem_idle`` was seen
@@ -351,9 +359,10 @@ table, and a name that is not in it, or that builds a test of another name, fail
      - replay, freeze and flush in random combinations
    * - crand_reset
      - four rounds of 120 drawn ops with a reset at a random point in all but the last, each round
-       with its own LSU configuration, two seeds
-     - reset under traffic with old responses still arriving, an op offered in the first cycle
-       after reset
+       with its own LSU configuration, two seeds. The first op of a round is offered in the first
+       cycle after the reset
+     - reset under traffic with old responses still arriving, the first op after reset taken in
+       the first cycle after it
    * - crand_status
      - 400 drawn ops with CSRRs at 15%, every one of them a STATUS read, under a drawn LSU
        configuration with up to 6 faults per 1000 requests and up to 3 flushes per 1000 cycles
@@ -379,14 +388,15 @@ table, and a name that is not in it, or that builds a test of another name, fail
        program writes and reads CFG, runs an E4M3 MMA on a C of 2^24 and signalling NaNs, reads
        C0, stores an input tile, loads a tile with a faulted row and a slow row, and reads FFLAGS
        and the MMA's C. The LSU draws ready in reset, every second round holds the
-       old responses until the last reset cycle, and some rounds flush in every reset cycle or in
-       the first cycle after it. The next program is offered from the reset on and starts with
+       old responses until the last reset cycle, and some rounds flush in every reset cycle (the
+       last one included) or in the first cycle after it. The next program is offered from the reset on and starts with
        a CSRR of FFLAGS, a CSRW of CFG, a LOAD, or a ZERO and a STORE of that C, in turn.
      - the first op after reset taken in the first cycle after it, no report of a cut op after
        reset, every register at its reset value and no trap after reset, whatever was in flight.
        The test fails unless its rounds hit a request held across the reset edge, a result due in
        the first reset cycle, a fault freeze and an open trap, a half-sent STORE, the MMA in the
-       array and in its drain, and old responses in reset and in the first cycle after it
+       array and in its drain, a flush in the last reset cycle, and old responses in reset and in
+       the first cycle after it
    * - reset_mma_t1_int8, reset_mma_t1_e4m3, reset_mma_t9_int8, reset_mma_t9_e5m2
      - an MMA on C0, with a second MMA on C0 and a READC queued behind it, cut by a two-cycle
        reset from t+1 (the cycle after its issue report) or from t+9, in INT8 and in an FP8
@@ -412,21 +422,25 @@ table, and a name that is not in it, or that builds a test of another name, fail
    * - reset_mem
      - three overlapping LOADs, one with a faulted row, and two STOREs behind them, under request
        ready in 40% of cycles (bursts of up to 6) and latencies of 4 to 40 cycles, cut by a reset
-       at about 40 points spread over the traffic, one a round. The first reset meets the first
-       offer, and the seed places the others. Resets last 1, 2, 3, 5 or 16 cycles in turn. The LSU
+       in each of about 40 rounds. Resets last 1, 2, 3, 5 or 16 cycles in turn. The LSU
        answers as drawn, holds every response from the first offer to the first cycle after the
        reset (so that all 32 tags are outstanding), or holds them from the first reset cycle to
-       8 cycles after the reset, also in turn. The program after the reset starts as in
+       8 cycles after the reset, also in turn. The first reset meets the first offer. Rounds that
+       hold every response are cut at points spread over the traffic and placed by the seed, two
+       rounds are cut two cycles after the faulted response, and the others 2 to 22 cycles
+       after the first STORE request, drawn by the seed. The STORE destinations hold known bytes. The program after the reset starts as in
        reset_sweep, then loads the three cut tiles from new data and stores them and C0. When it
        starts with a ZERO of C1, the tile of a cut LOAD, the STORE of C1 behind the ZERO reads
        the tile while old responses of that LOAD still arrive. Two seeds
      - no request before ``i_mem_idle`` is seen after reset, no old response taken (no report
        from one, and the stored tiles match the model, which must know every stored row), the
        first op taken in the first cycle after reset, every register at its reset value and no
-       trap after reset. The test fails unless its rounds hit a request held across the reset
-       edge, all tags outstanding, a LOAD and a STORE partly sent, a fault freeze, responses in
-       reset and in the first cycle after it, ``i_mem_idle`` both high and low in that cycle,
-       old responses of C1 behind a ZERO of C1, every reset length and every first op
+       trap after reset, and the rows of a cut STORE against the model. The test fails unless its
+       rounds hit a request held across the reset edge, all tags outstanding, a LOAD and a STORE
+       partly sent, a fault freeze, responses in reset and in the first cycle after it,
+       ``i_mem_idle`` both high and low in that cycle, old responses of C1 behind a ZERO of C1,
+       every reset length and every first op. It also fails unless more than half of its rounds
+       cut a STORE inside its rows and some row that a cut STORE never sent was compared
    * - flush_chain_int8, flush_chain_e4m3
      - two MMAs on C0 offered back to back, run once without a flush and then once for each
        flush cycle from the first offer to four cycles past the second issue, with C0 read back
@@ -679,6 +693,89 @@ rule to 18 fixed pairs of ops and fails unless it rejects exactly the 10 pairs t
 rule was shown to fail on a planted fault in the unit. The hazard runs then passed in the last
 ``.ci/run``, whose figures include them. The older tests do not run the rule monitor.
 
+Reset tests
+~~~~~~~~~~~
+
+The reset tests check the Reset section of the interface specification. Each of its rules is
+checked by at least these tests:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Checked by
+   * - ready, requests and reports low in every reset cycle, responses dropped
+     - every test, through the checks of the loop in reset cycles
+   * - a reset of one cycle is complete
+     - reset_sweep_1, and the one-cycle rounds of reset_cut and reset_mem, which read every
+       register after the reset and require no trap and no report of a cut op
+   * - ``i_flush`` ignored in reset
+     - reset_sweep and reset_sweep_1, whose flushing rounds hold ``i_flush`` high in every reset
+       cycle, the last one included, and still require the first op taken in the first cycle
+       after the reset
+   * - ``o_idle`` in reset and until the first accept after it
+     - every test
+   * - ``o_uop_ready`` high in the first cycle after reset
+     - reset_mid, csr_reset, reset_beat0, reset_beat1, reset_sweep, reset_mma, reset_cut,
+       reset_mem and crand_reset, which require the first op after every reset taken in that
+       cycle
+   * - no request and no response taken before ``i_mem_idle`` is seen
+     - every test, and reset_mem with ``i_mem_idle`` low and old responses after the reset
+   * - the rows of a STORE cut by reset
+     - every test that cuts a STORE, through the final memory comparison, and reset_mem, which
+       requires rows left unsent to be compared
+
+We ran the reset tests at their listed seeds from one build without coverage, built with
+``CXX_OPT=-O0`` by the test script and run from its binary: reset_mid, csr_reset, reset_beat0,
+reset_beat1, the four reset_mma runs, reset_sweep, reset_sweep_1, reset_sweep_long, the four
+reset_cut runs and crand_reset, with smoke_int8 beside them. All passed. reset_mem ran at both
+seeds on a second build with its final cut schedule (below), and passed. We did not run the rest
+of the test list, ``make test``, ``make coverage`` or ``make ci`` on these changes.
+
+- crand_reset took the first op after every reset in the first cycle after it. At seed 69 no
+  draw was overridden, so it draws the same configurations and ops as before. At seed 70 two
+  draws were overridden, so its draws differ from the first of them on.
+- reset_mem cut a STORE inside its rows in 26 of 39 and 23 of 41 rounds (seeds 116 and 117),
+  against 3 and 1 before. 27 and 28 rounds were aimed at the STORE. It compared 291 and 306 rows
+  that a cut STORE never sent with their old bytes. On the build before its last change, which
+  aimed fewer rounds at the STORE, the counts were 21 of 39 and 20 of 41, and seed 117 failed on
+  the check for more than half.
+- In reset_sweep the flushing rounds met the last reset cycle 35 times.
+
+To show that the checks catch reset faults, we planted faults in copies of the tree, never in the
+product, and ran reset tests against each copy. Each copy took the testbench of the first build,
+which differs from the final one only in the cut schedule of reset_mem, and was built with the
+same options. Line numbers are those of the product files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - File and line
+     - Tests that failed
+     - How they failed
+   * - ``o_idle`` register reset to low
+     - ``rtl/mxu_seq.sv``, 423
+     - reset_mid, reset_sweep_1, reset_mem, crand_reset and smoke_int8
+     - ``o_idle low in reset cycle 2``, in the power-on reset
+   * - the LSU idle gate set by reset, so requests and responses pass before ``i_mem_idle``
+     - ``rtl/mxu_ldst.sv``, 185
+     - reset_mid, reset_mem, reset_beat0 and crand_reset (csr_reset passed)
+     - ``LSU request before i_mem_idle was seen after reset`` in reset_mid and reset_mem, and
+       the RTL assertion ``a_rsp_has_owner`` of ``mxu_ldst`` on an old response in the others
+   * - ``o_uop_ready`` not gated by reset, so it is high in reset
+     - ``rtl/mxu_seq.sv``, 78
+     - reset_mid, csr_reset, reset_beat0 and smoke_int8
+     - the RTL assertion ``a_ready_low_in_reset`` of ``mxu_seq`` in the first cycle of the
+       power-on reset, which stopped the run before the testbench check of the same rule
+
+The faults were caught within the first reset in every run except the LSU idle gate, which
+showed only after a reset with requests outstanding. Two more copies, with the C visibility
+counters of ``mxu_seq`` and the tag map of ``mxu_ldst_tags`` kept over reset, were prepared but
+not built, so no run shows whether the tests catch them. An earlier copy that held
+``o_uop_ready`` low in the first cycle after reset needed a new register and a full build, and
+was not built either.
+
 Unit testbenches
 ~~~~~~~~~~~~~~~~
 
@@ -910,11 +1007,10 @@ The power-on cycle is exempt from the check that report outputs are low in reset
 state exists before the first reset. Every later reset is checked from its first cycle.
 
 The block has one clock and one reset, so every reset test resets the whole block. The interface
-document gives no shortest reset, and we use resets of 1, 2, 3, 4, 5, 6 and 16 cycles. reset_mid
-and csr_reset offer their first op in the last reset cycle, reset_beat0 and reset_beat1 in the
-first cycle after it, and all four require the op to be taken in the first cycle after the reset.
-They used to pass it in any later cycle, and crand_reset still does, because its drawn gaps and
-flushes can delay the offer.
+document allows a reset of one cycle, and we use resets of 1, 2, 3, 4, 5, 6 and 16 cycles.
+reset_mid and csr_reset offer their first op in the last reset cycle, reset_beat0 and reset_beat1
+in the first cycle after it, and all four require the op to be taken in the first cycle after the
+reset. They used to pass it in any later cycle. crand_reset now requires the same (Reset tests).
 
 The reset tests reset_sweep_long, the four reset_cut tests and reset_mem at seeds 116 and 117 were
 first run with the 12 earlier reset runs in one build without coverage, and all 19 passed. They
