@@ -384,10 +384,6 @@ The block has these open items. No test in the suite fails, and the known-issues
 - .ci/run took 44 min 44 s in its last run, past the half hour, beside the detailed routing of
   mxu_res_4 and a gate-level synthesis. Two runs before, on a quieter machine and with 85 tests
   against 113, it took 24 min 26 s.
-- No mutant run shows that the checks of the reset tests catch a fault. In reset_mem a STORE was
-  cut halfway through its rows in only 3 and 1 rounds (seeds 116 and 117), and crand_reset still
-  accepts the first op after a reset in any later cycle, because its random gaps and flushes can
-  delay the offer.
 - The reference model applies ops in issue order, so it agrees with the unit whichever order a
   faulted op's replay and the ops behind it take. Only the rule monitor of the hazard tests checks
   that order, and no run issued an op in that window, so the rule met no case. The ready rule of
@@ -408,10 +404,9 @@ The block has these open items. No test in the suite fails, and the known-issues
   carries information, and there is no other way to read the register.
 - The top-level testbench builds only at the full size, because it takes the array size from
   mxu_pkg. The 4x4 and 2x2 builds are covered by the unit testbenches, lint, elab and the proofs.
-- The interface document does not say what o_idle shows in reset (it keeps its value for the
-  first reset cycle and is high from the second), whether a one-cycle reset is allowed (the
-  reset tests use it and pass), that i_flush is ignored in reset, or whether the rows of a STORE
-  cut by reset were written (the reference model treats them as unknown).
+- The checks of o_idle in and after reset and of the rows of a cut STORE run in every test, but
+  since they were added only the reset tests and smoke_int8 have run (Reset tests in the
+  verification plan). The rest of the test list has not run with them.
 - No test sends two ops with the same id while both are in flight. The interface says the id is
   never interpreted, and the core model never reuses a live id.
 - The full-size wiring count and the far-pair delay in the Floorplan section of the specification
