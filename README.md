@@ -405,10 +405,6 @@ The block has these open items. No test in the suite fails, and the known-issues
   C++ at -O1, make ci builds the top-level bench ahead of the proofs, and the coverage unit builds
   and the mutant jobs hold at most three job slots while they wait for a Verilator. .ci/run has
   not been run with these changes, so its time is not measured.
-- No mutant run shows that the checks of the reset tests catch a fault. In reset_mem a STORE was
-  cut halfway through its rows in only 3 and 1 rounds (seeds 116 and 117), and crand_reset still
-  accepts the first op after a reset in any later cycle, because its random gaps and flushes can
-  delay the offer.
 - The reference model applies ops in issue order, so it agrees with the unit whichever order a
   faulted op's replay and the ops behind it take. The rule monitor checks that order in every
   top-level test, from the issue of a faulted LOAD or STORE until its replay reports done, and in
@@ -446,10 +442,9 @@ The block has these open items. No test in the suite fails, and the known-issues
   mxu_pkg. At 4x4 and 2x2 the design is checked only by lint and elab, by tb_arr and tb_res (at
   2x2 in every `make test`, and at 4x4 in `make mutants`), by the proofs at 2x2 and smaller, and
   by `make gl` at 4x4.
-- The interface document does not say what o_idle shows in reset (it keeps its value for the
-  first reset cycle and is high from the second), whether a one-cycle reset is allowed (the
-  reset tests use it and pass), that i_flush is ignored in reset, or whether the rows of a STORE
-  cut by reset were written (the reference model treats them as unknown).
+- The checks of o_idle in and after reset and of the rows of a cut STORE run in every test, but
+  since they were added only the reset tests and smoke_int8 have run (Reset tests in the
+  verification plan). The rest of the test list has not run with them.
 - No test sends two ops with the same id while both are in flight. The interface says the id is
   never interpreted, and the core model never reuses a live id.
 - The full-size wiring count and the far-pair delay in the Floorplan section of the specification
