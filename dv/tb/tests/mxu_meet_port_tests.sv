@@ -168,7 +168,6 @@ package mxu_tb_meet_port_tests_pkg;
           end
         end
       end
-      close();
 
       foreach (issue_offsets[key]) begin
         $display("%s issued at t+%0d in %0d rounds", kind_name(key / 100), key % 100,
@@ -290,7 +289,6 @@ package mxu_tb_meet_port_tests_pkg;
           for (int gap = -4; gap <= 4; gap++) round(pairs[p][0], pairs[p][1], faults, gap);
         end
       end
-      close();
       foreach (input_lags[lag]) begin
         $display("LOAD into an input tile: done %0d cycles after its last response in %0d rounds",
                  lag, input_lags[lag]);
