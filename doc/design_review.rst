@@ -110,9 +110,10 @@ First review
      - The tile file uses 1R1W RAM wrappers mapped to fakeregfile macros. Layout runs unit by unit at
        4x4 (2x2 where needed), and synthesis keeps the PE and the FP lane hierarchical.
      - the last layout of the README's Layout section (the script of ``make pnr``, unit by unit at
-       4x4), where mxu_pe, mxu_res_lane, mxu_unpk_4, mxu_seq_4 and mxu_csr_4 pass and mxu_res_4,
-       mxu_arr_4, mxu_trf_4 and mxu_ldst_4 have no figure from it, and ``make synth`` (cell count
-       and slack in the README). The row stays open.
+       4x4), where mxu_pe, mxu_res_lane, mxu_unpk_4, mxu_seq_4 and mxu_csr_4 pass, mxu_res_4
+       routes with no DRC violation but misses fast-corner hold by 45.9 ps, and mxu_arr_4,
+       mxu_trf_4 and mxu_ldst_4 have no figure from it, and ``make synth`` (cell count and slack
+       in the README). The row stays open.
    * - DR-12
      - Proofs at K = 2 with one step an op run a schedule that the 16-step design never runs.
      - medium
@@ -195,8 +196,9 @@ Drain and port-timing review
        The result lanes sit in two halves at opposite edges, and the leaves route no signal above
        M4.
      - - the wiring count in the Floorplan section of the specification
-       - the last layout of the README's Layout section, where mxu_res_4 ran its detailed routing
-         alone and mxu_arr_4 has no routed figure, so the row stays open
+       - the last layout of the README's Layout section, where mxu_res_4 routed to the end with
+         no DRC violation and no unrouted net, and mxu_arr_4 had no overflow in global routing
+         but has no routed figure, so the row stays open
        - ``drain_reuse``, ``reset_beat0`` and ``reset_beat1``
        - the ``tb_arr`` and ``tb_res`` directed drain cases
        - the ``make formal`` tasks drain0, drain1, drainfp0, drainfp1 and drain_cover
@@ -213,9 +215,12 @@ Drain and port-timing review
        it, set by a post-CTS hook before the repair. No delay refers to a pin inside a unit.
      - the complete ``make pnr`` of the tree before the operand registers moved (the mxu_ldst_4
        row of the README's Layout section), where mxu_ldst passes at both corners with no hold
-       buffer and shows its worst input and output paths with their port clock latency. The last
-       layout paused mxu_ldst_4 in global routing, and its other units (mxu_seq_4, mxu_csr_4,
-       mxu_unpk_4 and the leaves) pass with the measured latency.
+       buffer and shows its worst input and output paths with their port clock latency. In the
+       last layout mxu_ldst_4 had not finished its detailed routing, and its other units
+       (mxu_seq_4, mxu_csr_4, mxu_unpk_4 and the leaves) pass with the measured latency. There
+       mxu_res_4 misses fast-corner hold by 45.9 ps on outputs whose flops sit on a short branch
+       of its clock tree, against the unit's mean latency (Layout in the README), so one mean
+       latency for a unit with a wide spread of insertion delay stays open.
    * - DR-15
      - Track budget. The first count of the fix took M9 as a routing layer. The stock ASAP7 flow
        routes M2 to M7 at 75% of the tracks, so the 650 drain wires of a column at each edge had
@@ -271,7 +276,8 @@ Operand path
        placed along their lines. mxu_unpk keeps the decode and has no register. The slot table
        is unchanged.
      - - mxu_arr_4 in the last layout of the README's Layout section, which has no routed
-         figure, and its global route in the run before (B broadcast +644.8 ps)
+         figure (global route +120.1 ps worst setup), and its global route in the run before
+         (B broadcast +644.8 ps)
        - ``make arr_full``, with the t+2 broadcast path
    * - DR-19
      - Cycle t+1 after the move. The RAM read (218 ps), the rotation (about 216 ps) and the

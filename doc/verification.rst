@@ -830,8 +830,8 @@ ran in every test.
 With the monitor in every test and the two replay tests added, we ran the 104 top-level runs of
 the test list at their seeds on one full-size build
 (``JOBS=2 bash dv/scripts/run_tests.sh build/test`` and the names of the runs), and every run
-passed. We did not run the unit testbenches, ``make coverage`` or
-``make ci`` on this tree. Summed over the 104 logs:
+passed. The unit testbenches, ``make coverage`` and ``make ci`` were left to the last
+``.ci/run`` (Results), where every run passed. Summed over the 104 logs:
 
 .. list-table::
    :header-rows: 1
@@ -1084,9 +1084,10 @@ meet_done_port.100``. Both passed:
        tiles alike. The test prints 3 and 4 cycles for the rounds that asked for the younger
        response three or four cycles early, because it counts from the placed cycle
 
-No planted fault was run against either test, so neither is shown to fail on a wrong unit. We
-did not run ``make test``, ``make coverage`` or ``make ci`` with them, and the figures in Results
-do not count them.
+No planted fault was run against either test, so neither is shown to fail on a wrong unit. Both
+passed in the last ``.ci/run``, and the figures in Results count them. After these tests were
+written, the interface document gave the done report two cycles after the last response, and the
+scoreboard now checks those two cycles at every done report of every test.
 
 Reset tests
 ~~~~~~~~~~~
@@ -1124,8 +1125,8 @@ We ran the reset tests at their listed seeds from one build without coverage, bu
 ``CXX_OPT=-O0`` by the test script and run from its binary: reset_mid, csr_reset, reset_beat0,
 reset_beat1, the four reset_mma runs, reset_sweep, reset_sweep_1, reset_sweep_long, the four
 reset_cut runs and crand_reset, with smoke_int8 beside them. All passed. reset_mem ran at both
-seeds on a second build with its final cut schedule (below), and passed. We did not run the rest
-of the test list, ``make test``, ``make coverage`` or ``make ci`` on these changes.
+seeds on a second build with its final cut schedule (below), and passed. The whole test list
+then passed with these changes in the last ``.ci/run`` (Results).
 
 - crand_reset took the first op after every reset in the first cycle after it. At seed 69 no
   draw was overridden, so it draws the same configurations and ops as before. At seed 70 two
@@ -1360,13 +1361,13 @@ Results
 -------
 
 The last ``.ci/run`` (``make ci``, in which ``make coverage`` runs the tests) ran the 9 unit
-testbenches in 11 runs and the 102 top-level runs of the test list at their listed seeds, built with
-line and user coverage, on the eight job slots that the targets of ``make ci`` share. Every run
-passed, and the known-issues list is empty. ``dv/scripts/cover_points.py`` read the 102 top-level
-data files and found 194 bins, of which 192 were hit. The other 2, the E4M3 infinity bins of the A
-and B operands, are waived by the one line of ``dv/tests/cover_waivers.txt``, because E4M3 has no
-infinity. The figures below come from that run. That run came before the rule monitor ran in every test and before
-the two replay tests, whose runs are given under Hazard tests.
+testbenches in 11 runs and the 106 top-level runs of the test list at their listed seeds, built
+with line and user coverage, on the eight job slots that the targets of ``make ci`` share. Every
+run passed, and the known-issues list is empty. ``dv/scripts/cover_points.py`` read the 106
+top-level data files and found 194 bins, of which 192 were hit. The other 2, the E4M3 infinity
+bins of the A and B operands, are waived by the one line of ``dv/tests/cover_waivers.txt``,
+because E4M3 has no infinity. The rule monitor, the reset checks, the clock gate probe and the
+done-report latency check ran in that run. The figures below come from it.
 
 .. list-table::
    :header-rows: 1
@@ -1393,7 +1394,7 @@ last read it, and it must complete before the next MMA on that tile, so two buff
 near half busy.
 
 The figures above come from ``make coverage`` in the last ``.ci/run``, after the operand registers
-moved into ``mxu_arr`` and the row copies of the gating enable were added, in which all 113 runs
+moved into ``mxu_arr`` and the row copies of the gating enable were added, in which all 117 runs
 passed, the four reset_mma runs and the cycle comparison of fp_gating among them. At their listed
 seeds, crand_fault_flush, crand_reset and crand_status draw the same configurations and ops as
 before their fault and flush bounds moved into ``crand_test``.
@@ -1439,9 +1440,8 @@ checked cell step the gate agreed with the rule:
      - 4,091 and 3,715
      - 5 (5)
 
-We did not run the rest of the test list, ``make test``, ``make coverage`` or ``make ci`` with the
-probe. Every top-level test now hands the probe samples to the monitor, and only these four turn
-the check on.
+Every top-level test hands the probe samples to the monitor, and only these four turn the check
+on. The whole test list passed with the probe in the last ``.ci/run``.
 
 The power-on cycle is exempt from the check that report outputs are low in reset, because no
 state exists before the first reset. Every later reset is checked from its first cycle.
@@ -1456,12 +1456,8 @@ The reset tests reset_sweep_long, the four reset_cut tests and reset_mem at seed
 first run with the 12 earlier reset runs in one build without coverage, and all 19 passed. They
 then passed in the last ``.ci/run``, and the figures above count them.
 
-After the last ``.ci/run`` a helper that requires the model to know every row of a tile moved
-from the corner, meet, num and review test files into the base test. On this tree we built the
-top-level testbench without coverage and ran the 21 runs of those four files at their listed
-seeds, with ``tb_regs``, through ``JOBS=2 bash dv/scripts/run_tests.sh build/test`` and the run
-names. All 22 passed. The other runs of the test list and ``make coverage`` have not run on this
-tree, so the figures above are those of the tree before the change.
+A helper that requires the model to know every row of a tile now lives in the base test, in
+place of copies in the corner, meet, num and review test files. It ran in the last ``.ci/run``.
 
 Line and branch coverage
 ------------------------
@@ -1754,8 +1750,9 @@ Proof list
 
 ``make formal`` has 26 items: the 24 tasks of the table and the two harness simulations. The
 last full run was the ``make formal`` of the last ``.ci/run``, on the job slots of ``make ci``
-beside the other targets, and it passed 26 of 26. Its slowest task was drain0 at 988 s, against the
-limit of 1,200 s.
+beside the other targets, and it passed 26 of 26. drain0 and drain1 now run in bitwuzla and took
+399 s and 398 s, and drainfp0 in yices took 363 s, against the limit of 1,200 s. In the run
+before, drain0 took 988 s in yices.
 
 The full run before it, made before the operand registers moved into mxu_arr with
 ``FORMAL_JOBS=3`` on the 8-core machine beside other runs at a load average near 10, passed 22 of

@@ -101,8 +101,8 @@ export -f run_job
 
 # The jobs of a list are make targets, started in list order. They and the builds inside
 # them share PARALLEL job slots, or the caller's under make -j. Under make -j at most two
-# jobs are in flight, because a job that waits for a free Verilator holds its slot and a
-# machine may run only a few Verilator builds at once.
+# jobs are in flight, so that the mutant builds leave most slots to the top-level build and
+# the proofs, which are the longest chain of make ci.
 slots=(-j "$parallel")
 width=0
 if [[ ${MAKEFLAGS:-} == *jobserver-auth=* ]]; then

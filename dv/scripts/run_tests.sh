@@ -148,8 +148,8 @@ export -f run_one
 # Every build and run is a target of one make file, so a run starts as soon as its own
 # build is done. The top-level build goes first, because most runs wait for it. Under
 # make -j all jobs, and the C++ compiles inside the builds, share the caller's job slots.
-# The unit builds go one after another. A build that waits for a free Verilator holds its
-# job slot, and a machine may run only a few Verilator builds at once.
+# The unit builds go one after another, so that they leave most slots to the top-level
+# build, which most runs wait for.
 awk '
   { gsub(/\$/, "$$") }
   FNR == NR {

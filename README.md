@@ -77,12 +77,11 @@ run, sby process and mutant job takes one of the same N job slots. The proofs an
 start once the top-level build is done, because long proof tasks would otherwise hold most of the
 slots through its C++ compile, and the coverage runs take that build. Each test run starts as soon
 as its own build is done. The unit builds of the coverage runs go one at a time and the mutant jobs
-two at a time, because a build that waits for a free Verilator still holds its slot, and a machine
-may run only a few Verilator builds at once. A target run alone takes `JOBS` slots (make test and
+two at a time, so that they leave most slots to the top-level build and the proofs. A target run alone takes `JOBS` slots (make test and
 make coverage), `FORMAL_JOBS` (make formal) or `PARALLEL` (make mutants), every core by default, or
 the caller's slots under `make -j`.
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices and abc,
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with yices, bitwuzla and abc,
 OpenSTA, Icarus Verilog and the OpenROAD flow's ASAP7 platform. The vector generators need numpy
 and ml-dtypes, and randomize() in the top-level testbench needs the z3 solver. .ci/run installs
 these three.
@@ -102,36 +101,30 @@ per-row copies of the gating enable. `make gl` and `make model` ran on this tree
 | back-to-back MMAs on different C tiles, drains reusing the drain registers | every 16 cycles | 16 cycles in every format | `make coverage`, drain_reuse | last .ci/run |
 | tile load bandwidth, LSU latency uniform 4 to 30 cycles | at least 60 B/cycle | 62.4 B/cycle | `make coverage`, load_bw | last .ci/run |
 | double-buffered load and compute loop | none (figure only) | 50.4% array busy, 32.2 B/cycle | `make coverage`, dbuf_stream | last .ci/run |
-| tests | all pass | 113 of 113 (9 unit testbenches in 11 runs, with tb_arr and tb_res also at 2x2, and 102 top-level runs) | `make coverage` | last .ci/run |
+| tests | all pass | 117 of 117 (9 unit testbenches in 11 runs, with tb_arr and tb_res also at 2x2, and 106 top-level runs) | `make coverage` | last .ci/run |
 | lines of rtl/ with a coverage point | at least 90% | 100.0% (1,034 of 1,034) with the two listed exclusions | `make coverage` | last .ci/run |
 | branches of rtl/ | at least 90% | 100.0% (352 of 352) with the two listed exclusions | `make coverage` | last .ci/run |
 | cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` | last .ci/run |
 | proof tasks and harness simulations | all pass | 26 of 26 (24 tasks, 2 harness simulations) | `make formal` | last .ci/run |
 | mutants | every row killed, at most two waived | 35 killed and 1 waived (m28, proved equivalent) of 36 rows | `make mutants` | last .ci/run |
-| .ci/run wall time | about 30 minutes | 44 min 44 s, beside the detailed routing of mxu_res_4 and a gate-level synthesis | `.ci/run` | last .ci/run |
+| .ci/run wall time | about 30 minutes | 27 min 33 s, beside the detailed routing of mxu_trf_4 | `.ci/run` | last .ci/run |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` | last make synth |
 | cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops) | `make synth` | last make synth |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` | this tree |
 | cells, 4x4 netlist | none | 235,015 (32 RAM black boxes) | `make gl` | this tree |
 | Murphi models of the memory port | pass, every rejected rule caught | pass (31,604 and 48,957 states), 9 of 9 rejected rules caught | `make model` | this tree |
 
-That .ci/run, on a clean clone with an empty HOME, printed 179 passed, 0 failed: lint, elab, the
-line and branch check, the cover point check, 113 test runs, 26 proof items and 36 mutants. Its
-Python refused pip installs (an externally managed system Python), so the script put numpy and
-ml-dtypes in a virtual environment under build/. It ran on 8 cores beside the detailed routing of
-mxu_res_4 (three threads), a gate-level synthesis and the test builds of other work, with at most
-two top-level testbench builds at once, and it took 44 min 44 s, past the half hour. Its longest
-step was the full-size top-level build with coverage (2,233 s, against 1,027 s two runs before,
-beside one layout run at low priority). The checker loops of tb_arr and the row and column loops of
-tb_res are kept rolled, because unrolled they made one C++ function that took 16 of the 17 minutes
-of the tb_arr build in an earlier run.
-
-After that run, a helper that requires the model to know every row of a tile moved from the
-corner, meet, num and review test files into the base test, and nothing else changed but the
-documents. On this tree we built the top-level testbench without coverage and ran the 21 runs of
-those four files at their listed seeds and tb_regs
-(`JOBS=2 bash dv/scripts/run_tests.sh build/test` with the run names), and all 22 passed. The other
-runs of the test list, `make coverage` and `make ci` have not run on this tree.
+That .ci/run, on a clean clone of this tree with an empty HOME, printed 183 passed, 0 failed:
+lint, elab, the line and branch check, the cover point check, 117 test runs, 26 proof items and
+36 mutants. Its Python refused pip installs (an externally managed system Python), so the script
+put numpy and ml-dtypes in a virtual environment under build/. It ran on 8 cores beside the
+detailed routing of mxu_trf_4 (two threads), and it took 27 min 33 s. Its longest step was the
+full-size top-level build with coverage (605 s, against 2,233 s in the run before), which now
+compiles its fast C++ at -O1 and is built before the proofs start. The drain0 and drain1 proofs,
+now in bitwuzla, took 399 s and 398 s (988 s for drain0 in yices in the run before), and the
+mutants 534 s. The checker loops of tb_arr and the row and column loops of tb_res are kept
+rolled, because unrolled they made one C++ function that took 16 of the 17 minutes of the tb_arr
+build in an earlier run.
 
 `make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed in
 their own runs and stand in the block run as timing models. Its first run on the drain design
@@ -144,7 +137,7 @@ of mxu_ldst. Without wires, the t+1 path into the operand registers has +1,457.3
 register of mxu_trf through the decode of mxu_unpk to an A register of mxu_arr. The dbuf_stream figure is bounded by the port,
 because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1 KiB in 16 cycles.
 
-`make coverage` runs 9 unit testbenches (tb_arr and tb_res at full size and at 2x2) and 102 top-level
+`make coverage` runs 9 unit testbenches (tb_arr and tb_res at full size and at 2x2) and 106 top-level
 runs at fixed seeds from random initial
 state. Thirteen of the top-level runs are constrained-random tests (crand_*), which draw micro-ops,
 tile images and the behaviour of the core and LSU models from classes with constraints. Verilator
@@ -201,11 +194,11 @@ of blanks as one when it looks for the line of a row.
 
 `make gl` synthesizes the 4x4 top flat for ASAP7 with the RAM wrapper kept as a black box, and runs
 the netlist in Icarus Verilog with the platform's cell models and the behavioural RAM, from unknown
-state. On this tree the synthesis took 1,391 s (235,015 cells, 29,153.7 um2), and the Icarus
-compile and run took 36 s and 36 s. The netlist left reset with every control output known, its
-LOAD, INT8 MMA and STORE matched the vectors, and it was idle 67 cycles after reset. The same run
-on the tree of the layout below (before the per-row copies of the gating enable) also passed, with
-227,279 cells in 1,493 s.
+state. On the RTL of this tree it passed twice. The later run, in the layout copy of `make pnr`
+below, took 6,672 s to synthesize beside five layouts (235,015 cells, 29,153.7 um2) and 31 s and
+29 s to compile and run in Icarus. The netlist left reset with every control output known, its
+LOAD, INT8 MMA and STORE matched the vectors, and it was idle 67 cycles after reset. The earlier
+run, on a quieter machine, gave the same cells and area in 1,391 s.
 `make gl GL_STEPS=rtl` runs the same testbench on the RTL in Verilator.
 
 `make model` checks the two Murphi models of the memory-port protocol. It passed on this tree
@@ -264,24 +257,26 @@ an unparsed line or any missed criterion. The cell count and area leave out fill
 the port latency is the slow-corner mean insertion delay set after clock tree synthesis (measured)
 or the 100 ps budget (budget), and slacks are in ps.
 
-The last layout ran the script of `make pnr` (syn/pnr/run.sh) on the tree before the per-row
-copies of the gating enable, which change mxu_arr alone, so every other unit below has this
-tree's sources. It ran in three calls of the script into one output folder, so that more units
-could run at once: mxu_pe, mxu_res_lane, mxu_trf, mxu_arr and mxu_res at PNR_JOBS=3 and
-MXU_CORES=3, then mxu_unpk, mxu_seq and mxu_csr at MXU_CORES=2, then mxu_ldst at MXU_CORES=3. The
-first call's launch loop was stopped once it had started mxu_res_4, so that it would not lay out
-the units of the other two calls again, and syn/pnr/report.py then ran on the folder. `make gl`
-ran on its own and passed (Measured results). The run is not a complete `make pnr`:
+The last layout ran the script of `make pnr` (syn/pnr/run.sh) on a copy of the tree of this
+README whose rtl/ and syn/ differ only in one comment line of syn/mxu.sdc. It ran in three calls
+of the script into one output folder, so that the longest chain could start at once: mxu_res_lane
+and then mxu_res at MXU_CORES=4, mxu_pe, mxu_unpk, mxu_seq, mxu_csr and then mxu_arr at
+PNR_JOBS=2 and MXU_CORES=2, and mxu_trf and mxu_ldst at PNR_JOBS=2 and MXU_CORES=2.
+syn/pnr/report.py then ran on the folder. The units route one at a time in detailed routing when
+their memory would not fit beside each other, so a unit about to route was paused (SIGSTOP, its
+memory kept) until the unit ahead of it had ended, and mxu_trf_4 and mxu_ldst_4 were also paused
+while a .ci/run needed the memory. `make gl` ran in the same copy and passed (Measured results).
+The run is not a complete `make pnr`:
 
-- mxu_res_4 routed with every other layout paused (SIGSTOP, their memory kept) for the whole of
-  its detailed routing, so that nothing ran beside it. Its first pass ended with 4,906 violations
-  at a peak of 9.9 GB, and its detailed routing was in its second pass when this tree was closed.
-- mxu_arr_4 was paused in its pin access when mxu_res_4 began to route, and it had not resumed
+- mxu_res_4 routed to the end with no DRC violation and no unrouted net, and met setup at both
+  corners and hold at the slow corner, but it missed hold at the fast corner by 45.9 ps (below).
+- mxu_arr_4 passed clock tree synthesis and global routing, and was held before its detailed
+  routing, which needs about 14 GB, until mxu_trf_4 and mxu_ldst_4 had ended. It had not started
   when this tree was closed.
-- mxu_trf_4 (in the first pass of detailed routing) and mxu_ldst_4 (in global routing) were paused
-  to give the cores and the memory to mxu_res_4 and mxu_arr_4, and they have no figure from this
-  run. The mxu_ldst_4 row is from the complete `make pnr` of the tree before the operand registers
-  moved, whose mxu_ldst sources and constraints are the same as here.
+- mxu_trf_4 and mxu_ldst_4 were in their detailed routing when this tree was closed (mxu_trf_4 in
+  its second pass, mxu_ldst_4 in its first), so they have no figure from this run. The mxu_ldst_4
+  row is from the complete `make pnr` of the tree before the operand registers moved, whose
+  mxu_ldst sources and constraints are the same as here.
 
 | unit | cells | macros | area (um2) | port latency | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | no delay | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -290,21 +285,37 @@ ran on its own and passed (Measured results). The run is not a complete `make pn
 | mxu_unpk_4 | 6,709 | 0 | 650.2 | 100.0 budget | +197.0 | +117.2 | +672.0 | +67.6 | 0 | 0 | 0 | pass |
 | mxu_seq_4 | 9,402 | 0 | 1,420.4 | 200.8 measured | +336.8 | +84.6 | +426.5 | +34.4 | 0 | 0 | 0 | pass |
 | mxu_csr_4 | 304 | 0 | 40.0 | 85.8 measured | +1469.5 | +54.9 | +1581.9 | +49.4 | 0 | 0 | 0 | pass |
-| mxu_res_4 | - | 8 | - | - | - | - | - | - | - | - | - | no figure (detailed routing in its second pass at the close) |
-| mxu_arr_4 | - | 16 | - | 605.1 measured (run before) | - | - | - | - | - | - | - | no figure (paused in pin access at the close) |
-| mxu_trf_4 | - | 32 | - | - | - | - | - | - | - | - | - | no figure (paused in its first detailed-routing pass) |
+| mxu_res_4 | 20,322 | 8 | 23,729.3 | 455.3 measured | +490.3 | +75.3 | +879.1 | -45.9 | 0 | 0 | 0 | fail (BC hold) |
+| mxu_arr_4 | - | 16 | - | 602.3 measured | - | - | - | - | - | - | - | no figure (held before detailed routing at the close) |
+| mxu_trf_4 | - | 32 | - | 254.0 measured | - | - | - | - | - | - | - | no figure (second detailed-routing pass at the close) |
 | mxu_ldst_4 | 30,595 | 0 | 4,246.0 | 296.7 measured | +391.0 | +82.4 | +641.7 | +0.5 | 0 | 0 | 0 | pass (earlier tree) |
+
+The figures of mxu_pe, mxu_res_lane, mxu_unpk_4, mxu_seq_4 and mxu_csr_4 are the same to the
+digit as in the run before, on the tree before the per-row copies of the gating enable, because
+their sources did not change and the flow is repeatable. In this run mxu_arr_4 has those copies,
+and its global route had no overflow (M5 31.6%, M6 16.1%, M7 3.1%) and a worst setup slack of
++120.1 ps after the repair that follows it (the flow's global route report).
+
+mxu_res_4 fast-corner hold. The failing endpoints are the output ports of the C row read data
+(o_crow_rd_data). The port clock carries the unit's mean insertion delay (455.3 ps at WC and
+302.6 ps at BC over 2,216 clock pins), and the flops behind these ports take their clock from a
+short branch (271.5 ps at WC, 169.1 ps at BC), so at the fast corner their data changes 133 ps
+before the mean. The hold repair after global routing fixed the 27 such endpoints with 29 buffers
+but left them at +0.2 ps on the estimated wires, and the routed wires took 46 ps off the worst.
+The flow repairs no hold after detailed routing. We have not run the fix, which is a hold margin
+for the repair (HOLD_SLACK_MARGIN in syn/pnr/config.mk) or a port latency taken over the flops of
+the ports rather than the whole unit.
 
 - The mxu_pe abstract is 51.05 um square and blocks M1 to M4 only. The mxu_res_lane abstract is
   51.5 um square.
 - mxu_unpk_4 has no register, so its port clock keeps the 100 ps budget. Its decode takes 853 ps
   of the 1,050 ps that the budget gives it.
-- mxu_trf_4 with the decode-cycle budget: in the run before, its global route had no overflow,
-  and after its repair +6.7 ps WC setup and +19.0 ps WC hold. The first run with these budgets,
+- mxu_trf_4 with the decode-cycle budget: in this run and the one before, its global route had no
+  overflow and +6.7 ps WC setup after its repair, and in the run before +19.0 ps WC hold. The first run with these budgets,
   at 450 ps for the unit, missed by 23.5 ps on the RAM-to-slice path (218 ps RAM, 228 ps rotation
   and buffer, RAM clock 28 ps after the mean), and the budget became 500 ps. Its detailed routing
   is slow (32 minutes for the first pass and 36 for the second, with 5,485 and 824 violations
-  after them, in the run before), and neither run reached its end.
+  after them, in the run before), and none of its three runs has reached its end.
 - mxu_arr_4 with the operand registers moved in: the first run stopped in global routing on
   "no access point" for the i_b pins of the cells in columns 1 and 2, because the grid placed them
   off the M3 track pitch (the grid now steps by 0.108 um across and 2.16 um up). In the second,
@@ -315,7 +326,8 @@ ran on its own and passed (Measured results). The run is not a complete `make pn
   the unit (port to register) +609.7 ps. Its detailed routing was stopped at 20% of the first
   pass at 7.8 GB, for fear of the memory (below).
 - mxu_res_4 places its lanes in rows at two edges with a band for the C tiles (242 x 157 um
-  against 245 x 245 um before).
+  against 245 x 245 um before). Its detailed routing took 1 h 19 min on four threads, in five
+  passes (4,906, 696, 403, 9 and 0 violations), with a peak of 10.8 GB.
 
 Detailed routing memory. The router cuts the die into clips of 7 x 7 global-routing cells (4 um
 square) and routes them in four checkerboard groups. A clip that has been routed keeps its working
@@ -332,7 +344,7 @@ one clip, and the peak, in a later pass, is a third to nine tenths above it:
 | mxu_res_lane | 169 | 49 | 30 MB | 2.0 GB | 3.1 GB |
 | mxu_seq_4 | 225 | 64 | 31 MB | 2.6 GB | 3.7 GB |
 | mxu_trf_4 (run before) | 729 | 196 | 15 MB | 3.6 GB | 5.3 GB in the second pass |
-| mxu_res_4 | 2,440 | 620 | 10 MB | 7.4 GB | 9.9 GB in the first pass |
+| mxu_res_4 | 2,440 | 620 | 10 MB | 7.4 GB | 10.8 GB |
 | mxu_arr_4 (run before) | 4,355 | 1,122 | 8 MB (to 20%) | about 9.7 GB by the same rate | not reached |
 
 A clip of the two parents takes less memory than a clip of the flat units, so neither the supply
@@ -342,7 +354,7 @@ the first group. The earlier runs of both were stopped inside that first quarter
 memory rises at about 0.75 GB a minute, and the rise was taken for growth without a bound. The
 fix is in the floorplan: the edge-row floorplan of mxu_res_4 gave it 2,440 clips, against about
 3,800 by the die of the lanes placed by the macro placer (245 x 245 um), so its first group
-shrank from about 960 clips to 620, and the run above stayed under 10 GB. A parent must still route alone or
+shrank from about 960 clips to 620, and the run above peaked at 10.8 GB and routed to the end. A parent must still route alone or
 beside small units, because mxu_arr_4 and mxu_res_4 together need about 20 GB of the machine's 23.
 
 Full-size array. `make arr_full` lays out mxu_arr at 16x16 (256 mxu_pe abstracts at a pitch of
@@ -381,12 +393,17 @@ in three attempts. It is a miss, with the placement figures above as its best.
 
 The block has these open items. No test in the suite fails, and the known-issues test list is empty.
 
-- No complete `make pnr` has passed, so the block is not released and the ID register's release
-  field reads 0x01. The last layout (Layout) passed mxu_pe, mxu_res_lane, mxu_unpk_4, mxu_seq_4
-  and mxu_csr_4. mxu_res_4 and mxu_arr_4 were still routing when this tree was closed, and
-  mxu_trf_4 and mxu_ldst_4 were paused to give them the machine, so those four have no figure. The memory of the detailed routing of mxu_arr_4 and mxu_res_4 is
-  explained in Layout: it grows with the die through the first quarter of the first pass and then
-  rises slowly, and the two parents cannot route beside each other on this machine.
+- No complete `make pnr` has passed, so the block is not released and the VERSION field of the ID
+  register reads 0x01. The last layout (Layout) passed mxu_pe, mxu_res_lane, mxu_unpk_4, mxu_seq_4
+  and mxu_csr_4. mxu_res_4 routed to the end, with no DRC violation, and met setup at both corners,
+  but it misses hold at the fast corner by 45.9 ps on the C row read outputs, where the hold
+  repair left no margin for the routed wires. That is its best figure in four runs, after two
+  that were stopped in detailed routing for their memory, a fix of the cause in the floorplan,
+  and one that the machine's shutdown cut in its third pass. mxu_arr_4, mxu_trf_4 and mxu_ldst_4
+  have no figure from the last run, because their detailed routing could not run beside
+  mxu_res_4 and had not ended when this tree was closed. From the times of this run we estimate
+  six to eight hours for a complete run on this machine, with mxu_res_4, mxu_arr_4 and mxu_ldst_4
+  routing one after the other.
 - The full-size layout of mxu_arr (`make arr_full`) has figures only from placement. Its clock
   tree repair did not end, and its global route still had overflow when it was stopped, so the
   specification's t+1 and t+2 budgets use placement parasitics and leave out clock skew.
@@ -399,12 +416,6 @@ The block has these open items. No test in the suite fails, and the known-issues
   The last .ci/run and `make gl` ran with the copies and passed. `make arr_full`, `make synth`
   and the layout of mxu_arr_4 were not rerun with them, so the full-size layout has no figure for
   the new enable path, and the figures in Layout are those of the single net.
-- .ci/run took 44 min 44 s in its last run, past the half hour, beside the detailed routing of
-  mxu_res_4 and a gate-level synthesis. Two runs before, beside one layout run at low priority
-  and with 79 test runs against 113, it took 24 min 26 s. Since then the builds compile their fast
-  C++ at -O1, make ci builds the top-level bench ahead of the proofs, and the coverage unit builds
-  and the mutant jobs hold at most three job slots while they wait for a Verilator. .ci/run has
-  not been run with these changes, so its time is not measured.
 - The reference model applies ops in issue order, so it agrees with the unit whichever order a
   faulted op's replay and the ops behind it take. The rule monitor checks that order in every
   top-level test, from the issue of a faulted LOAD or STORE until its replay reports done, and in
@@ -417,8 +428,6 @@ The block has these open items. No test in the suite fails, and the known-issues
   catches. The ready rule of the queue and the limit of four memory contexts are checked in
   every top-level test too, and each failed against its own planted fault, but there as well
   an RTL assertion (`a_ready`, `a_cmd_has_context`) stopped the run first.
-- The monitor in every test and the tests hazard_replay_load and hazard_replay_store have not
-  been through `make coverage` or `.ci/run`, so the figures of Measured results predate them.
 - Only fp_gating, int_corners, review_gating and num_gating check the accumulator clock gate of
   every cell against the gating rule (Clock gate probe in the verification plan), and the other
   top-level tests do not turn the probe on. fp_gating has no step that the rule gates, because
@@ -434,7 +443,8 @@ The block has these open items. No test in the suite fails, and the known-issues
   which the stock flow does not set up.
 - The formal and mutant targets have wall-clock limits (1,200 s an array proof task, 900 s a
   sequencer proof task and 480 s a mutant run), so on a machine busy with other jobs they can fail
-  a run that passes alone. In the last .ci/run the slowest proof task (drain0) took 988 s.
+  a run that passes alone. In the last .ci/run the slowest proof tasks (drain0 and drain1) took
+  399 s and 398 s.
 - STATUS read through a CSRR always shows busy set and freeze clear, because a CSRR waits for every
   older op and is in flight itself (Registers in the interface document). Only its queue count
   carries information, and there is no other way to read the register.
@@ -442,9 +452,6 @@ The block has these open items. No test in the suite fails, and the known-issues
   mxu_pkg. At 4x4 and 2x2 the design is checked only by lint and elab, by tb_arr and tb_res (at
   2x2 in every `make test`, and at 4x4 in `make mutants`), by the proofs at 2x2 and smaller, and
   by `make gl` at 4x4.
-- The checks of o_idle in and after reset and of the rows of a cut STORE run in every test, but
-  since they were added only the reset tests and smoke_int8 have run (Reset tests in the
-  verification plan). The rest of the test list has not run with them.
 - No test sends two ops with the same id while both are in flight. The interface says the id is
   never interpreted, and the core model never reuses a live id.
 - The full-size wiring count and the far-pair delay in the Floorplan section of the specification
