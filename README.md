@@ -296,13 +296,14 @@ their sources did not change and the flow is repeatable. In this run mxu_arr_4 h
 and its global route had no overflow (M5 31.6%, M6 16.1%, M7 3.1%) and a worst setup slack of
 +120.1 ps after the repair that follows it (the flow's global route report).
 
-mxu_res_4 fast-corner hold. The failing endpoints are the output ports of the C row read data
-(o_crow_rd_data). The port clock carries the unit's mean insertion delay (455.3 ps at WC and
-302.6 ps at BC over 2,216 clock pins), and the flops behind these ports take their clock from a
-short branch (271.5 ps at WC, 169.1 ps at BC), so at the fast corner their data changes 133 ps
-before the mean. The hold repair after global routing fixed the 27 such endpoints with 29 buffers
-but left them at +0.2 ps on the estimated wires, and the routed wires took 46 ps off the worst.
-The flow repairs no hold after detailed routing. We have not run the fix, which is a hold margin
+mxu_res_4 fast-corner hold. The worst endpoint is an output port of the C row read data
+(o_crow_rd_data[75]), and so were the 27 hold endpoints that the repair after global routing
+found. The port clock carries the unit's mean insertion delay (455.3 ps at WC and 302.6 ps at BC
+over 2,216 clock pins), and the flops behind these ports take their clock from a short branch
+(271.5 ps at WC and 169.1 ps at BC for the worst paths), so at the fast corner their data changes
+133 ps before the mean. That repair added 29 buffers and left the worst at +0.2 ps on the
+estimated wires, and after detailed routing it stood at -45.9 ps. The flow repairs no hold after
+detailed routing, and signoff reports only the worst path of each corner. We have not run the fix, which is a hold margin
 for the repair (HOLD_SLACK_MARGIN in syn/pnr/config.mk) or a port latency taken over the flops of
 the ports rather than the whole unit.
 
