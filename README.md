@@ -262,10 +262,12 @@ README whose rtl/ and syn/ differ only in one comment line of syn/mxu.sdc. It ra
 of the script into one output folder, so that the longest chain could start at once: mxu_res_lane
 and then mxu_res at MXU_CORES=4, mxu_pe, mxu_unpk, mxu_seq, mxu_csr and then mxu_arr at
 PNR_JOBS=2 and MXU_CORES=2, and mxu_trf and mxu_ldst at PNR_JOBS=2 and MXU_CORES=2.
-syn/pnr/report.py then ran on the folder. The units route one at a time in detailed routing when
-their memory would not fit beside each other, so a unit about to route was paused (SIGSTOP, its
-memory kept) until the unit ahead of it had ended, and mxu_trf_4 and mxu_ldst_4 were also paused
-while a .ci/run needed the memory. `make gl` ran in the same copy and passed (Measured results).
+syn/pnr/report.py then ran on the folder. Units whose detailed routing would not fit in memory
+beside each other routed one after the other, so a unit about to route was paused (SIGSTOP, its
+memory kept) until the unit ahead of it had ended. mxu_res_4 routed beside the detailed routing
+of the small units mxu_pe, mxu_unpk_4 and mxu_seq_4 and, for its first 15 minutes, of mxu_trf_4,
+which was then paused to the end of it, and mxu_ldst_4 and mxu_arr_4 waited. mxu_trf_4 and
+mxu_ldst_4 were also paused while a .ci/run needed the memory. `make gl` ran in the same copy and passed (Measured results).
 The run is not a complete `make pnr`:
 
 - mxu_res_4 routed to the end with no DRC violation and no unrouted net, and met setup at both
