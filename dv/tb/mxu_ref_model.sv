@@ -121,6 +121,14 @@ package mxu_ref_pkg;
       for (int n = 0; n < ROW_BYTES; n++) mem_bytes[a+addr_t'(n)] = d[8*n+:8];
     endfunction
 
+    // Bytes not known are forgotten, so that a later read sees them as unknown.
+    function void mem_write_mask(addr_t a, row_data_t d, row_data_t known);
+      for (int n = 0; n < ROW_BYTES; n++) begin
+        if (&known[8*n+:8]) mem_bytes[a+addr_t'(n)] = d[8*n+:8];
+        else mem_bytes.delete(a + addr_t'(n));
+      end
+    endfunction
+
     function row_data_t mem_read_mask(addr_t a, output row_data_t known);
       row_data_t d = '0;
       known = '0;
@@ -232,6 +240,7 @@ package mxu_ref_pkg;
       op.start_row = u.row;
       mem_ops.push_back(op);
 
+      // Rows can overlap in memory, so every old row is read before any row is written.
       if (op.write) begin
         for (int r = int'(u.row); r < ROWS; r++) begin
           row_data_t known;
@@ -244,11 +253,7 @@ package mxu_ref_pkg;
       for (int r = int'(u.row); r < ROWS; r++) begin
         addr_t row_addr = row_address(op, r);
         if (op.write) begin
-          for (int n = 0; n < ROW_BYTES; n++) begin
-            if (&tile_known[u.tile][r][8*n+:8])
-              mem_bytes[row_addr+addr_t'(n)] = tile_data[u.tile][r][8*n+:8];
-            else mem_bytes.delete(row_addr + addr_t'(n));
-          end
+          mem_write_mask(row_addr, tile_data[u.tile][r], tile_known[u.tile][r]);
         end else begin
           row_data_t known;
           tile_data[u.tile][r]  = mem_read_mask(row_addr, known);
@@ -294,22 +299,13 @@ package mxu_ref_pkg;
 
       // old bytes first, then the rows that landed, in row order
       for (int r = int'(op.start_row); r < ROWS; r++) begin
-        addr_t row_addr = row_address(op, r);
-        row_data_t d = store_old[old_key(op.seq, r)];
-        row_data_t known = store_old_known[old_key(op.seq, r)];
-        for (int n = 0; n < ROW_BYTES; n++) begin
-          if (&known[8*n+:8]) mem_bytes[row_addr+addr_t'(n)] = d[8*n+:8];
-          else mem_bytes.delete(row_addr + addr_t'(n));
-        end
+        mem_write_mask(row_address(op, r), store_old[old_key(op.seq, r)],
+                       store_old_known[old_key(op.seq, r)]);
       end
       for (int r = int'(op.start_row); r < ROWS; r++) begin
         addr_t row_addr = row_address(op, r);
         if (written[r]) begin
-          for (int n = 0; n < ROW_BYTES; n++) begin
-            if (&tile_known[op.tile][r][8*n+:8])
-              mem_bytes[row_addr+addr_t'(n)] = tile_data[op.tile][r][8*n+:8];
-            else mem_bytes.delete(row_addr + addr_t'(n));
-          end
+          mem_write_mask(row_addr, tile_data[op.tile][r], tile_known[op.tile][r]);
         end else if (sent[r]) begin
           mem_forget(row_addr);
         end else if (store_old_known[old_key(op.seq, r)] == '1) begin
