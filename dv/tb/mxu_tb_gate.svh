@@ -112,6 +112,10 @@ class mxu_tb_gate_monitor;
     uop_t u = op.u;
     bit   int_fmt;
     bit   chained;
+    row_data_t a[ROWS];
+    row_data_t a_known[ROWS];
+    row_data_t b[COLS];
+    row_data_t b_known[COLS];
     if (u.op != OP_MMA) return;
 
     int_fmt = u.fmt inside {FMT_INT8, FMT_INT4};
@@ -122,6 +126,8 @@ class mxu_tb_gate_monitor;
     last_c = int'(u.c_tile);
     if (!enabled) return;
 
+    foreach (a[r]) a[r] = model.get_row_mask(int'(u.a_tile), r, a_known[r]);
+    foreach (b[c]) b[c] = model.get_row_mask(int'(u.b_tile), c, b_known[c]);
     for (int s = 0; s < STEPS; s++) begin
       step_plan_t plan;
       plan.want_closed = '0;
@@ -132,12 +138,8 @@ class mxu_tb_gate_monitor;
       plan.load        = (s == 0) && !chained;
       if (plan.gate && !plan.load) begin
         for (int r = 0; r < ROWS; r++) begin
-          row_data_t a_known;
-          row_data_t a = model.get_row_mask(int'(u.a_tile), r, a_known);
           for (int c = 0; c < COLS; c++) begin
-            row_data_t  b_known;
-            row_data_t  b = model.get_row_mask(int'(u.b_tile), c, b_known);
-            step_kind_e kind = cell_step(a, a_known, b, b_known, s, u.fmt);
+            step_kind_e kind = cell_step(a[r], a_known[r], b[c], b_known[c], s, u.fmt);
             plan.want_closed[r][c] = (kind == STEP_EMPTY);
             plan.no_rule[r][c]     = (kind == STEP_NO_RULE);
           end
