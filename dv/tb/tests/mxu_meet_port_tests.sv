@@ -14,7 +14,6 @@ package mxu_tb_meet_port_tests_pkg;
 
   // SHARED
   virtual class meet_port_test extends hazard_test;
-    int done_count[int];  // done reports by program number, replays included
     int response_numbers[$];  // LSU responses, by program number and cycle
     int response_cycles[$];
 
@@ -23,13 +22,9 @@ package mxu_tb_meet_port_tests_pkg;
     endfunction
 
     // The response planned at a tick is driven in the next cycle.
-    task port_monitor();
+    task response_monitor();
       forever begin
         @(env.tick);
-        if (env.s_done_valid && number_of.exists(env.s_done.id)) begin
-          int number = number_of[env.s_done.id];
-          done_count[number]++;
-        end
         if (env.lsu.rsp_valid && !env.lsu.rsp_stale && env.sb.tag_op[env.lsu.rsp.tag] != null) begin
           response_numbers.push_back(env.sb.tag_op[env.lsu.rsp.tag].number);
           response_cycles.push_back(env.cycle + 1);
@@ -39,14 +34,10 @@ package mxu_tb_meet_port_tests_pkg;
 
     task begin_test();
       fork
-        port_monitor();
+        response_monitor();
       join_none
       prepare();
     endtask
-
-    function int dones(int number);
-      return done_count.exists(number) ? done_count[number] : 0;
-    endfunction
 
     // Result of a READC against a row that the test wrote itself
     function void expect_row(int number, row_data_t expected, string what);

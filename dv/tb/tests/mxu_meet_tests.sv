@@ -18,6 +18,7 @@ package mxu_tb_meet_tests_pkg;
     int issue_count[int];  // by program number, replays included
     int first_issue[int];
     int first_done[int];  // first done report by program number
+    int done_count[int];  // done reports by program number, replays included
     int number_of[id_t];  // program number of the op last issued with the id
     int images;  // images handed out so far
 
@@ -40,6 +41,7 @@ package mxu_tb_meet_tests_pkg;
         if (env.s_done_valid && number_of.exists(env.s_done.id)) begin
           int number = number_of[env.s_done.id];
           if (!first_done.exists(number)) first_done[number] = env.cycle;
+          done_count[number]++;
         end
       end
     endtask
@@ -93,6 +95,10 @@ package mxu_tb_meet_tests_pkg;
 
     function int done_at(int number);
       return first_done.exists(number) ? first_done[number] : -1;
+    endfunction
+
+    function int dones(int number);
+      return done_count.exists(number) ? done_count[number] : 0;
     endfunction
 
     function void require_memory(addr_t base, row_data_t rows[ROWS], string what);
