@@ -13,6 +13,7 @@ module mxu_arr
     input logic i_clk,
     input logic i_rst_n,
     input logic i_gate_en,
+    input logic i_scan_en,  // every gated clock runs
 
     // Only valid is read, the drain slot t+18.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -85,7 +86,7 @@ module mxu_arr
     mxu_clkgate u_gate (
         .i_clk    (i_clk),
         .i_en     (i_pe_ctl.valid),
-        .i_test_en(1'b0),
+        .i_test_en(i_scan_en),
         .o_gclk   (opnd_clk)
     );
 
@@ -103,7 +104,7 @@ module mxu_arr
     mxu_clkgate u_gate (
         .i_clk    (i_clk),
         .i_en     (i_pe_ctl.valid),
-        .i_test_en(1'b0),
+        .i_test_en(i_scan_en),
         .o_gclk   (opnd_clk)
     );
 
@@ -125,6 +126,7 @@ module mxu_arr
           .i_clk    (i_clk),
           .i_rst_n  (i_rst_n),
           .i_gate_en(gate_en[row]),
+          .i_scan_en(i_scan_en),
           .i_valid  (pe_ctl[row].valid),
           .i_load   (pe_ctl[row].load),
           .i_fp     (pe_ctl[row].fp),
@@ -163,7 +165,7 @@ module mxu_arr
       mxu_clkgate u_drain_gate (
           .i_clk    (i_clk),
           .i_en     (i_drain.valid),
-          .i_test_en(1'b0),
+          .i_test_en(i_scan_en),
           .o_gclk   (drain_clk)
       );
 

@@ -11,6 +11,7 @@ module mxu_pe
     input logic i_clk,
     input logic i_rst_n,
     input logic i_gate_en,
+    input logic i_scan_en,  // every gated clock runs
 
     input logic    i_valid,  // array step
     input logic    i_load,   // step 0 of a chain
@@ -207,7 +208,7 @@ module mxu_pe
   mxu_clkgate u_acc_gate (
       .i_clk    (i_clk),
       .i_en     (acc_en),
-      .i_test_en(1'b0),
+      .i_test_en(i_scan_en),
       .o_gclk   (acc_clk)
   );
 
@@ -261,6 +262,8 @@ module mxu_pe
       exact_known_r <= 1'b0;
     end else if (i_valid && i_load) begin
       exact_known_r <= 1'b1;
+    end else if (i_scan_en && !i_valid) begin
+      exact_known_r <= 1'b0;
     end
     if (i_valid) begin
       exact_r <= (i_load ? '0 : exact_r) + step_exact;
@@ -275,7 +278,7 @@ module mxu_pe
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_load |-> acc_en);
 
   a_idle_holds :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid |=> sum_r == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_valid && !i_scan_en |=> sum_r == $past(
       sum_r
   ) && carry_r == $past(
       carry_r

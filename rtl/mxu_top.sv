@@ -11,6 +11,7 @@ module mxu_top
     /* verilator lint_on VARHIDDEN */
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_scan_en,  // DFT scan shift, low in operation
 
     // CORE ISSUE PORT
     input  logic i_uop_valid,
@@ -145,6 +146,7 @@ module mxu_top
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_gate_en  (csr_gate_en),
+      .i_scan_en  (i_scan_en),
       .i_drain    (seq_drain),
       .i_arr_ctl  (trf_arr_ctl),
       .i_pe_ctl   (unpk_pe_ctl),

@@ -38,6 +38,14 @@ set reset_port [get_ports -quiet i_rst_n]
 set_input_delay -clock port_clock -max [expr {0.30 * $clock_period}] $reset_port
 set_input_delay -clock port_clock -min 25 $reset_port
 
+# SCAN ENABLE
+# The core's DFT logic drives the scan enable from a flop and holds it low in operation. It is
+# timed as a data input at the full clock rather than set to a constant, so the clock gates'
+# enable paths are checked for a scan test that launches from the last shift at speed.
+set scan_enable [get_ports -quiet i_scan_en]
+set_input_delay -clock port_clock -max [expr {0.30 * $clock_period}] $scan_enable
+set_input_delay -clock port_clock -min 25 $scan_enable
+
 # CORE ISSUE PORT
 # The core drives the micro-op and the flush from its commit flops across its own wiring.
 set issue_inputs [get_ports -quiet {i_uop_valid i_uop i_flush}]

@@ -86,6 +86,7 @@ module mxu_fv_arr
       .i_clk      (clk),
       .i_rst_n    (i_rst_n),
       .i_gate_en  (i_gate_en),
+      .i_scan_en  (1'b0),
       .i_drain    (drain),
       .i_arr_ctl  (i_arr_ctl),
       .i_pe_ctl   (pe_ctl),

@@ -48,6 +48,7 @@ module tb_gl;
   mxu_top dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
+      .i_scan_en      (1'b0),
       .i_uop_valid    (uop_valid),
       .o_uop_ready    (uop_ready),
       .i_uop          (uop),

@@ -45,6 +45,7 @@ module tb_top;
   mxu_top u_dut (
       .i_clk          (clk),
       .i_rst_n        (bus.rst_n),
+      .i_scan_en      (1'b0),
       .i_uop_valid    (bus.uop_valid),
       .o_uop_ready    (bus.uop_ready),
       .i_uop          (bus.uop),

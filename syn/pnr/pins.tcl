@@ -38,7 +38,7 @@ switch $::env(DESIGN_NAME) {
     # column, and the result leaves at the bottom toward the drain register.
     set a_bits [port_bits $ports {i_a}]
     set b_bits [port_bits $ports {i_b}]
-    set controls [port_bits $ports {i_clk i_rst_n i_gate_en i_valid i_load i_fp}]
+    set controls [port_bits $ports {i_clk i_rst_n i_gate_en i_scan_en i_valid i_load i_fp}]
     set edges [dict create \
       left [concat $controls [lower_half $a_bits]] \
       right [upper_half $a_bits] \
@@ -59,7 +59,8 @@ switch $::env(DESIGN_NAME) {
     # nearest the leaf pins it feeds.
     set drain_bits [port_bits $ports {o_drain_bus}]
     set edges [dict create \
-      left [port_bits $ports {i_clk i_rst_n i_gate_en i_drain i_arr_ctl i_pe_ctl i_a_opnd}] \
+      left [port_bits $ports {i_clk i_rst_n i_gate_en i_scan_en i_drain i_arr_ctl i_pe_ctl
+        i_a_opnd}] \
       top [concat [port_bits $ports {i_b_opnd}] [lower_half $drain_bits]] \
       bottom [concat [upper_half $drain_bits] [port_bits $ports {o_arr_ctl}]]]
   }

@@ -69,6 +69,7 @@ module tb_fpal;
       .i_clk    (clk),
       .i_rst_n  (rst_n),
       .i_gate_en(1'b1),
+      .i_scan_en(1'b0),
       .i_valid  (pe_ctl_r.valid),
       .i_load   (pe_ctl_r.load),
       .i_fp     (pe_ctl_r.fp),
