@@ -22,10 +22,11 @@ endif
 
 # SOURCES
 # The synthesis file list, with the RAM and clock-gate wrappers that map onto ASAP7 cells.
+# A unit reads only the files under its own top (slang trims the rest), so that a change to
+# another unit leaves its layout record current.
 MXU_SOURCES := $(shell cd $(MXU_ROOT) && \
   awk '/^-f /{ while ((getline line < $$2) > 0) print line; next } { print }' syn/synth/mxu_syn.f | \
   grep -vx -e rtl/mxu_ram_1r1w.sv -e rtl/mxu_clkgate.sv)
-export VERILOG_FILES    = $(addprefix $(MXU_ROOT)/,$(MXU_SOURCES))
 export SDC_FILE         = $(MXU_ROOT)/syn/mxu.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -81,6 +82,15 @@ export NUM_CORES := $(shell n=$$(nproc); [ $$n -gt $(MXU_CORES) ] && n=$(MXU_COR
 export PRE_FLOORPLAN_TCL  = $(MXU_ROOT)/syn/pnr/reset_false.tcl
 export POST_FLOORPLAN_TCL = $(MXU_ROOT)/syn/pnr/reset_timed.tcl
 
+# HOLD MARGIN
+# The flow repairs hold before detailed routing only. In mxu_res the routed wires took 46 ps
+# from the fast-corner hold of the C row read outputs that the repair had left at +0.2 ps,
+# so that unit repairs to a margin. Signoff still checks against 0 ps.
+MXU_HOLD_MARGIN_mxu_res = 60
+ifneq ($(MXU_HOLD_MARGIN_$(MXU_UNIT)),)
+  export HOLD_SLACK_MARGIN = $(MXU_HOLD_MARGIN_$(MXU_UNIT))
+endif
+
 # PORT CLOCK LATENCY
 # After the clock tree is built, the hook sets the unit's own mean insertion delay on the
 # port clock and then runs the repair that the stock stage would have run before it.
@@ -113,6 +123,16 @@ ifneq ($(MXU_LEAVES),)
   export ADDITIONAL_GDS  += $(foreach leaf,$(MXU_LEAVES),$(call MXU_LEAF_RESULTS,$(leaf))/6_final.gds)
   export PDN_TCL = $(MXU_ROOT)/syn/pnr/pdn_leaves.tcl
 endif
+
+# The unknown cells of the leaf models and the RAM and clock-gate wrappers are errors to slang,
+# which still writes the files that the top reaches.
+MXU_UNIT_SOURCES := $(shell cd $(MXU_ROOT) && slang -q --top $(MXU_UNIT) $(MXU_SOURCES) \
+  --depfile-trim --Mmodule /dev/stdout 2>/dev/null | grep -v '^Build failed')
+ifeq ($(filter rtl/$(MXU_UNIT).sv,$(MXU_UNIT_SOURCES)),)
+  $(error no file list for $(MXU_UNIT) from slang)
+endif
+export VERILOG_FILES = $(addprefix $(MXU_ROOT)/,$(MXU_UNIT_SOURCES))
+
 ifneq ($(MXU_RAMS)$(MXU_LEAVES),)
   export MACRO_PLACE_HALO = 2 2
   export GDS_ALLOW_EMPTY  = fake.*

@@ -29,6 +29,11 @@ run_unit() {
   cp -r rtl syn "$src/"
   git log -1 --format='%H' > "$work/snapshot.txt" 2>/dev/null || true
   git status --short rtl syn >> "$work/snapshot.txt" 2>/dev/null || true
+  if ! (cd "$src" && bash syn/pnr/digest.sh "$unit" "$size") > "$work/inputs.txt"; then
+    echo "pnr: $name has no input list"
+    echo failed > "$work/status"
+    return
+  fi
 
   echo "pnr: $name started $(date '+%T')"
   if [[ -n ${PNR_STOP:-} ]]; then
@@ -56,22 +61,65 @@ run_unit() {
   fi
 }
 
+leaf_of() {
+  case $1 in
+    mxu_arr) echo mxu_pe ;;
+    mxu_res) echo mxu_res_lane ;;
+  esac
+}
+
+# CURRENT RECORDS
+# A unit whose record in syn/pnr/records has the digest of the tree's inputs is not laid
+# out again, unless PNR_STOP asks for a partial run. A parent that runs needs the abstract of
+# a passed run of its leaf on the same inputs, so its leaf runs again when the output folder
+# has none.
+declare -A digest_of
+declare -A run_of
+for spec in "$@"; do
+  unit=${spec%%:*}
+  size=${spec#*:}
+  name=$(run_name "$unit" "$size")
+  if ! inputs=$(bash syn/pnr/digest.sh "$unit" "$size"); then
+    echo "pnr: no input list for $name" >&2
+    exit 2
+  fi
+  digest_of[$name]=$(sha256sum <<<"$inputs" | cut -d ' ' -f 1)
+  run_of[$name]=1
+  if [[ -z ${PNR_STOP:-} ]] &&
+    grep -qx "digest ${digest_of[$name]}" "syn/pnr/records/$name.txt" 2>/dev/null; then
+    run_of[$name]=0
+  fi
+done
+for spec in "$@"; do
+  unit=${spec%%:*}
+  name=$(run_name "$unit" "${spec#*:}")
+  leaf=$(leaf_of "$unit")
+  if [[ -n $leaf && ${run_of[$name]} == 1 && ${run_of[$leaf]:-} == 0 ]]; then
+    if [[ $(cat "$out/$leaf/status" 2>/dev/null) != passed ||
+      $(sha256sum < "$out/$leaf/inputs.txt" 2>/dev/null | cut -d ' ' -f 1) != "${digest_of[$leaf]}" ]]; then
+      run_of[$leaf]=1
+    fi
+  fi
+done
+
 # UNITS
 # Each argument is a unit with its array size, for example mxu_seq:4, and up to PNR_JOBS
 # units run at once in the order given. A unit that places a leaf as a macro starts after
 # the run of that leaf has ended. A leaf left out of the list is taken from its last run.
 declare -A pid_of
 names=""
+ran=""
 for spec in "$@"; do
   unit=${spec%%:*}
   size=${spec#*:}
   name=$(run_name "$unit" "$size")
   names+=" $name"
-  case $unit in
-    mxu_arr) leaf=mxu_pe ;;
-    mxu_res) leaf=mxu_res_lane ;;
-    *) leaf="" ;;
-  esac
+  if [[ ${run_of[$name]} == 0 ]]; then
+    echo "pnr: $name has a current record, not run"
+    continue
+  fi
+  ran+=" $name"
+  leaf=$(leaf_of "$unit")
   if [[ -n $leaf && -n ${pid_of[$leaf]:-} ]]; then
     wait "${pid_of[$leaf]}"
   elif [[ -n $leaf && $(cat "$out/$leaf/status" 2>/dev/null) != passed ]]; then
@@ -95,13 +143,15 @@ if [[ -n ${PNR_STOP:-} ]]; then
   done
   exit $status
 fi
+# The runs of this call write the records of the units that passed, and then every unit
+# named must have a passing record with the tree's digest.
 failed=""
-for name in $names; do
+for name in $ran; do
   [[ $(cat "$out/$name/status" 2>/dev/null) == passed ]] || failed+=" $name"
 done
 [ -z "$failed" ] || echo "pnr: flow failed for$failed"
-python3 "$(dirname "$0")/report.py" "$out" $names > "$out/report.md"
-status=$?
-cat "$out/report.md"
-[ -z "$failed" ] && exit $status
-exit 1
+if [[ -n $ran ]]; then
+  python3 syn/pnr/report.py --record "$out" $ran | tee "$out/runs.md"
+fi
+python3 syn/pnr/report.py --check $names | tee "$out/report.md"
+exit "${PIPESTATUS[0]}"
