@@ -225,6 +225,31 @@ module mxu_arr
     ));
   end
 
+  // Scan shift loads every operand register and drain copy every cycle.
+  for (genvar row = 0; row < ROWS; row++) begin : g_a_scan
+    a_a_opnd_scan :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scan_en |=> a_opnd[row] == $past(
+        i_a_opnd[row]
+    ));
+  end
+
+  for (genvar col = 0; col < COLS; col++) begin : g_b_scan
+    a_b_opnd_scan :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scan_en |=> b_opnd[col] == $past(
+        i_b_opnd[col]
+    ));
+  end
+
+  for (genvar pair = 0; pair < PAIRS; pair++) begin : g_odd_scan
+    for (genvar col = 0; col < COLS; col++) begin : g_col
+      a_odd_scan :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_scan_en |=> g_pair[pair].g_col[col].odd_r == $past(
+          pe_out[2*pair+1][col]
+      ));
+    end
+  end
+
   a_steps_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       arr_ctl_r.valid && arr_ctl_r.step != step_t'(STEPS - 1) |=>

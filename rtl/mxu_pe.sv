@@ -274,6 +274,14 @@ module mxu_pe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       exact_known_r |-> sum_r + carry_r == exact_r);
 
+  // In scan shift the pair loads its input every cycle, as in a step.
+  a_scan_loads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scan_en |=> sum_r == $past(
+      sum_nxt
+  ) && carry_r == $past(
+      carry_nxt
+  ));
+
   a_load_clocks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_load |-> acc_en);
 
