@@ -11,6 +11,7 @@ module tb_arr #(
   localparam int N_RANDOM_OPS = 240;
   localparam int DRAIN_CYCLES = 24;
   localparam int ZERO_STEP = 5;  // K-slice with all-zero B digits
+  localparam int SCAN_CYCLES = 10;
   localparam int PAIRS = ROWS / 2;
   localparam int FORMATS = 4;
 
@@ -58,6 +59,7 @@ module tb_arr #(
   pe_out_t [ROWS/2-1:0][COLS-1:0] bus_gated;
   pe_out_t [ROWS/2-1:0][COLS-1:0] bus_free;
   logic gate_en;  // CFG of the gated array, switched at random and also inside an op
+  logic scan_en;  // scan shift of both arrays
 
   // DESIGN
   mxu_unpk #(
@@ -81,7 +83,7 @@ module tb_arr #(
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_gate_en  (gate_en),
-      .i_scan_en  (1'b0),
+      .i_scan_en  (scan_en),
       .i_drain    (drain),
       .i_arr_ctl  (beat.ctl),
       .i_pe_ctl   (pe_ctl),
@@ -99,7 +101,7 @@ module tb_arr #(
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_gate_en  (1'b0),
-      .i_scan_en  (1'b0),
+      .i_scan_en  (scan_en),
       .i_drain    (drain),
       .i_arr_ctl  (beat.ctl),
       .i_pe_ctl   (pe_ctl),
@@ -119,6 +121,10 @@ module tb_arr #(
   logic free_gate [ROWS][COLS];
   logic gated_clock[ROWS][COLS];  // accumulator clock enables
   logic free_clock [ROWS][COLS];
+  win_t gated_sum_next[ROWS][COLS];  // accumulator D inputs
+  win_t free_sum_next [ROWS][COLS];
+  win_t gated_carry_next[ROWS][COLS];
+  win_t free_carry_next [ROWS][COLS];
 
   for (genvar row = 0; row < ROWS; row++) begin : g_copy_row
     for (genvar col = 0; col < COLS; col++) begin : g_copy_col
@@ -138,6 +144,10 @@ module tb_arr #(
       assign free_gate[row][col] = u_arr_free.g_row[row].g_col[col].u_pe.i_gate_en;
       assign gated_clock[row][col] = u_arr_gated.g_row[row].g_col[col].u_pe.acc_en;
       assign free_clock[row][col] = u_arr_free.g_row[row].g_col[col].u_pe.acc_en;
+      assign gated_sum_next[row][col] = u_arr_gated.g_row[row].g_col[col].u_pe.sum_nxt;
+      assign free_sum_next[row][col] = u_arr_free.g_row[row].g_col[col].u_pe.sum_nxt;
+      assign gated_carry_next[row][col] = u_arr_gated.g_row[row].g_col[col].u_pe.carry_nxt;
+      assign free_carry_next[row][col] = u_arr_free.g_row[row].g_col[col].u_pe.carry_nxt;
     end
   end
 
@@ -167,6 +177,53 @@ module tb_arr #(
       assign free_bus[pair][col]  = bus_free[pair][col];
       assign gated_odd[pair][col] = u_arr_gated.g_pair[pair].g_col[col].odd_r;
       assign free_odd[pair][col]  = u_arr_free.g_pair[pair].g_col[col].odd_r;
+    end
+  end
+
+  // GATED CLOCK EDGES
+  // Rising edges of every register clock, gated array at index 0 and free array at 1
+  int a_edges  [2][ ROWS];
+  int b_edges  [2][ COLS];
+  int odd_edges[2][PAIRS] [COLS];
+  int acc_edges[2][ ROWS] [COLS];
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_count_a
+    int gated_edges;
+    int free_edges;
+    always @(posedge u_arr_gated.g_a_reg[row].opnd_clk) gated_edges++;
+    always @(posedge u_arr_free.g_a_reg[row].opnd_clk) free_edges++;
+    assign a_edges[0][row] = gated_edges;
+    assign a_edges[1][row] = free_edges;
+  end
+
+  for (genvar col = 0; col < COLS; col++) begin : g_count_b
+    int gated_edges;
+    int free_edges;
+    always @(posedge u_arr_gated.g_b_reg[col].opnd_clk) gated_edges++;
+    always @(posedge u_arr_free.g_b_reg[col].opnd_clk) free_edges++;
+    assign b_edges[0][col] = gated_edges;
+    assign b_edges[1][col] = free_edges;
+  end
+
+  for (genvar pair = 0; pair < PAIRS; pair++) begin : g_count_pair
+    for (genvar col = 0; col < COLS; col++) begin : g_count_col
+      int gated_edges;
+      int free_edges;
+      always @(posedge u_arr_gated.g_pair[pair].g_col[col].drain_clk) gated_edges++;
+      always @(posedge u_arr_free.g_pair[pair].g_col[col].drain_clk) free_edges++;
+      assign odd_edges[0][pair][col] = gated_edges;
+      assign odd_edges[1][pair][col] = free_edges;
+    end
+  end
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_count_row
+    for (genvar col = 0; col < COLS; col++) begin : g_count_col
+      int gated_edges;
+      int free_edges;
+      always @(posedge u_arr_gated.g_row[row].g_col[col].u_pe.acc_clk) gated_edges++;
+      always @(posedge u_arr_free.g_row[row].g_col[col].u_pe.acc_clk) free_edges++;
+      assign acc_edges[0][row][col] = gated_edges;
+      assign acc_edges[1][row][col] = free_edges;
     end
   end
 
@@ -200,6 +257,7 @@ module tb_arr #(
   class arr_stimulus;
     beat_t script[$];
     bit in_reset[$];  // reset driven with the beat of the same index
+    bit in_scan[$];  // scan enable driven with the beat of the same index
     arr_check checks[$];
     win_t acc_model[ROWS][COLS];
     fp_side_t side_model[ROWS][COLS];
@@ -212,6 +270,7 @@ module tb_arr #(
     int zero_b_ops;  // zero first K-slice or all zero on the B side
     int zero_step_ops;
     int reset_cycles;
+    int scan_cycles;
     int start_cycle;
 
     function new(int first_cycle);
@@ -430,9 +489,10 @@ module tb_arr #(
       op_count++;
     endtask
 
-    function automatic void push(beat_t next, bit reset_on);
+    function automatic void push(beat_t next, bit reset_on, bit scan_on = 1'b0);
       script.push_back(next);
       in_reset.push_back(reset_on);
+      in_scan.push_back(scan_on);
     endfunction
 
     // Random bits for every field of a beat, 33 words for the full-size one
@@ -451,6 +511,19 @@ module tb_arr #(
         idle.ctl = '0;
         push(idle, 1'b0);
       end
+      prev_int = 1'b0;
+    endtask
+
+    // Scan shift of an idle array. Slices and op fields are random and valid is low, so the
+    // D input of every register changes from cycle to cycle.
+    task automatic add_scan(int cycles);
+      beat_t shift;
+      for (int i = 0; i < cycles; i++) begin
+        shift = random_beat();
+        shift.ctl.valid = 1'b0;
+        push(shift, 1'b0, 1'b1);
+      end
+      scan_cycles += cycles;
       prev_int = 1'b0;
     endtask
 
@@ -599,6 +672,11 @@ module tb_arr #(
         add_op(fmt, 1'($urandom), 1'($urandom), chain_start, a_mode, b_mode);
       end
 
+      // directed: a scan shift once the last drain has left, and a load after it
+      add_idle(3);
+      add_scan(SCAN_CYCLES);
+      add_idle(2);
+
       // directed: a zero first K-slice of B, so step 0 has only zero Booth digits, and an
       // all-zero B, each straight after a nonzero op. They follow the random mix, which
       // keeps its draws.
@@ -639,6 +717,22 @@ module tb_arr #(
   logic last_gate_en;
   beat_t last_beat;  // the beat and reset that the registers took at the last edge
   bit last_reset;
+  bit last_scan;
+  bit last_drained;  // drain driven with the last beat
+  int last_a_edges[2][ROWS];  // edge counts at the last check
+  int last_b_edges[2][COLS];
+  int last_odd_edges[2][PAIRS][COLS];
+  int last_acc_edges[2][ROWS][COLS];
+  logic last_acc_en[2][ROWS][COLS];
+  a_opnd_t scan_a[ROWS];  // D inputs before a scan edge
+  b_opnd_t scan_b[COLS];
+  pe_out_t scan_odd[2][PAIRS][COLS];
+  win_t scan_sum[2][ROWS][COLS];
+  win_t scan_carry[2][ROWS][COLS];
+  int clock_checks;
+  int scan_checks;
+  int scan_registers;  // registers checked in each scan cycle
+  int scan_moves[4];  // scan loads that change an A, B, drain or accumulator register
 
   // CHECKS
   // The loops over cells and pairs are kept as loops in the C++. Unrolled at full size into
@@ -949,6 +1043,157 @@ module tb_arr #(
     end
   endtask
 
+  // SCAN
+  // Every register clock against its enable before the edge, or the scan enable. The
+  // operand clocks run for a step even in reset. The first call only takes the counts.
+  task automatic check_clocks(bit compare, bit step, bit drained, bit scan);
+    /*verilator unroll_disable*/
+    for (int side = 0; side < 2; side++) begin
+      /*verilator unroll_disable*/
+      for (int row = 0; row < ROWS; row++) begin
+        if (compare && a_edges[side][row] - last_a_edges[side][row] != int'(step || scan)) begin
+          fail($sformatf(
+               "A operand clock %0d of array %0d ran %0d times, expected %0d",
+               row,
+               side,
+               a_edges[side][row] - last_a_edges[side][row],
+               step || scan
+               ));
+        end
+        last_a_edges[side][row] = a_edges[side][row];
+      end
+      /*verilator unroll_disable*/
+      for (int col = 0; col < COLS; col++) begin
+        if (compare && b_edges[side][col] - last_b_edges[side][col] != int'(step || scan)) begin
+          fail($sformatf(
+               "B operand clock %0d of array %0d ran %0d times, expected %0d",
+               col,
+               side,
+               b_edges[side][col] - last_b_edges[side][col],
+               step || scan
+               ));
+        end
+        last_b_edges[side][col] = b_edges[side][col];
+      end
+      /*verilator unroll_disable*/
+      for (int pair = 0; pair < PAIRS; pair++) begin
+        /*verilator unroll_disable*/
+        for (int col = 0; col < COLS; col++) begin
+          int edges;
+          edges = odd_edges[side][pair][col] - last_odd_edges[side][pair][col];
+          if (compare && edges != int'(drained || scan)) begin
+            fail($sformatf(
+                 "drain register clock (%0d,%0d) of array %0d ran %0d times, expected %0d",
+                 pair,
+                 col,
+                 side,
+                 edges,
+                 drained || scan
+                 ));
+          end
+          last_odd_edges[side][pair][col] = odd_edges[side][pair][col];
+        end
+      end
+      /*verilator unroll_disable*/
+      for (int row = 0; row < ROWS; row++) begin
+        /*verilator unroll_disable*/
+        for (int col = 0; col < COLS; col++) begin
+          int edges;
+          edges = acc_edges[side][row][col] - last_acc_edges[side][row][col];
+          if (compare && edges != int'(last_acc_en[side][row][col] || scan)) begin
+            fail($sformatf(
+                 "PE(%0d,%0d) accumulator clock of array %0d ran %0d times, expected %0d",
+                 row,
+                 col,
+                 side,
+                 edges,
+                 last_acc_en[side][row][col] || scan
+                 ));
+          end
+          last_acc_edges[side][row][col] = acc_edges[side][row][col];
+          last_acc_en[side][row][col] = (side == 0) ? gated_clock[row][col] : free_clock[row][col];
+        end
+      end
+    end
+    if (compare) clock_checks++;
+  endtask
+
+  // D inputs of every register before a scan edge, with the count of those that differ from
+  // the register. The operands are the same for both arrays.
+  task automatic sample_scan();
+    /*verilator unroll_disable*/
+    for (int row = 0; row < ROWS; row++) begin
+      scan_a[row] = a_opnd[row];
+      if (gated_a[row] !== scan_a[row]) scan_moves[0]++;
+    end
+    /*verilator unroll_disable*/
+    for (int col = 0; col < COLS; col++) begin
+      scan_b[col] = b_opnd[col];
+      if (gated_b[col] !== scan_b[col]) scan_moves[1]++;
+    end
+    /*verilator unroll_disable*/
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      /*verilator unroll_disable*/
+      for (int col = 0; col < COLS; col++) begin
+        scan_odd[0][pair][col] = gated_cell[2*pair+1][col];
+        scan_odd[1][pair][col] = free_cell[2*pair+1][col];
+        if (gated_odd[pair][col] !== scan_odd[0][pair][col]) scan_moves[2]++;
+      end
+    end
+    /*verilator unroll_disable*/
+    for (int row = 0; row < ROWS; row++) begin
+      /*verilator unroll_disable*/
+      for (int col = 0; col < COLS; col++) begin
+        scan_sum[0][row][col]   = gated_sum_next[row][col];
+        scan_sum[1][row][col]   = free_sum_next[row][col];
+        scan_carry[0][row][col] = gated_carry_next[row][col];
+        scan_carry[1][row][col] = free_carry_next[row][col];
+        if (gated_cell[row][col].sum !== scan_sum[0][row][col]) scan_moves[3]++;
+      end
+    end
+  endtask
+
+  // After a scan edge every operand register, drain register and accumulator pair holds the
+  // D input it had before the edge. check_clocks has seen exactly one edge on each.
+  task automatic check_scan();
+    /*verilator unroll_disable*/
+    for (int row = 0; row < ROWS; row++) begin
+      if (gated_a[row] !== scan_a[row] || free_a[row] !== scan_a[row]) begin
+        fail($sformatf("A operand register %0d missed a scan load", row));
+      end
+    end
+    /*verilator unroll_disable*/
+    for (int col = 0; col < COLS; col++) begin
+      if (gated_b[col] !== scan_b[col] || free_b[col] !== scan_b[col]) begin
+        fail($sformatf("B operand register %0d missed a scan load", col));
+      end
+    end
+    /*verilator unroll_disable*/
+    for (int pair = 0; pair < PAIRS; pair++) begin
+      /*verilator unroll_disable*/
+      for (int col = 0; col < COLS; col++) begin
+        if (gated_odd[pair][col] !== scan_odd[0][pair][col] ||
+            free_odd[pair][col] !== scan_odd[1][pair][col]) begin
+          fail($sformatf("drain register (%0d,%0d) missed a scan load", pair, col));
+        end
+      end
+    end
+    /*verilator unroll_disable*/
+    for (int row = 0; row < ROWS; row++) begin
+      /*verilator unroll_disable*/
+      for (int col = 0; col < COLS; col++) begin
+        if (gated_cell[row][col].sum !== scan_sum[0][row][col] ||
+            gated_cell[row][col].carry !== scan_carry[0][row][col] ||
+            free_cell[row][col].sum !== scan_sum[1][row][col] ||
+            free_cell[row][col].carry !== scan_carry[1][row][col]) begin
+          fail($sformatf("PE(%0d,%0d) accumulator missed a scan load", row, col));
+        end
+      end
+    end
+    scan_registers = 2 * (ROWS + COLS + PAIRS * COLS + ROWS * COLS);
+    scan_checks++;
+  endtask
+
   // MAIN
   initial begin
     cycle = 0;
@@ -956,6 +1201,7 @@ module tb_arr #(
     beat  = '0;
     drain = '0;
     gate_en = 1'b1;
+    scan_en = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -965,15 +1211,20 @@ module tb_arr #(
     last_beat = '0;
     last_reset = 1'b0;
     last_gate_en = 1'b1;
+    last_scan = 1'b0;
+    last_drained = 1'b0;
 
     // The drain of an op is driven in its t+18, the cycle of its check.
     foreach (stim.script[i]) begin
       bit op_ended;
       if (cycle != stim.start_cycle + i) fail("script out of step");
       check_controls(last_beat, last_reset, last_gate_en);
-      check_operands(i > 0 && !(last_beat.ctl.valid && !last_beat.ctl.store));
-      if (last_reset) begin
-        reset_checks++;
+      check_clocks(i > 0, last_beat.ctl.valid && !last_beat.ctl.store, last_drained, last_scan);
+      if (last_scan) check_scan();
+      check_operands(i > 0 && !(last_beat.ctl.valid && !last_beat.ctl.store) && !last_scan);
+      if (last_reset) reset_checks++;
+      // A scan edge loads the accumulators and drain registers with no op.
+      if (last_reset || last_scan) begin
         last_check = null;
         copy_check = null;
       end
@@ -1016,9 +1267,18 @@ module tb_arr #(
           gate_switches[gate_en]++;
         end
       end
+      scan_en = stim.in_scan[i];
+      if (scan_en && drain.valid) fail("drain driven in a scan cycle");
       last_beat = beat;
       last_reset = stim.in_reset[i];
       last_gate_en = gate_en;
+      last_scan = scan_en;
+      last_drained = drain.valid;
+      // The operand D inputs are read once the beat just driven has settled.
+      if (scan_en) begin
+        #1;
+        sample_scan();
+      end
       @(negedge clk);
     end
 
@@ -1045,6 +1305,18 @@ module tb_arr #(
            idle_after_op,
            copy_checks,
            operand_holds
+           ));
+    end
+    if (scan_checks != stim.scan_cycles || scan_checks == 0 || scan_moves[0] == 0 ||
+        scan_moves[1] == 0 || scan_moves[2] == 0 || scan_moves[3] == 0) begin
+      fail($sformatf(
+           "coverage: %0d of %0d scan cycles, new values A %0d B %0d drain %0d accumulator %0d",
+           scan_checks,
+           stim.scan_cycles,
+           scan_moves[0],
+           scan_moves[1],
+           scan_moves[2],
+           scan_moves[3]
            ));
     end
     if (gated_cells == 0 || gate_switches[0] == 0 || gate_switches[1] == 0) begin
@@ -1078,6 +1350,10 @@ module tb_arr #(
              copy_checks, operand_holds);
     $display("%0d gated cell steps, gating switched off %0d and on %0d times inside an op",
              gated_cells, gate_switches[0], gate_switches[1]);
+    $display("%0d cycles with every register clock checked, %0d scan cycles of %0d registers",
+             clock_checks, scan_checks, scan_registers);
+    $display("scan loads with a new value: A %0d, B %0d, drain %0d, accumulator %0d",
+             scan_moves[0], scan_moves[1], scan_moves[2], scan_moves[3]);
     $display("RESULT: PASS tb_arr");
     $finish;
   end
