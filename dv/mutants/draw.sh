@@ -12,6 +12,10 @@ top_test=${1:-}
 # so its quota only adds rows. A quota drops with each row that leaves the table, so that
 # a later draw does not take the line again (arr control was 2 until m33 failed to build).
 # The arr quotas then rose by two each for a draw held to the register lines of mxu_arr.
+# m32 left when the scan enable replaced its constant. arr control then rose by four, and
+# pe was added, for a draw held to the register lines that no row reached. A fourth field
+# names the catching test when the unit's own bench cannot reach the lines (tb_fpal ties
+# the scan enable of mxu_pe low).
 quotas="seq control 6
 ldst control 5
 csr control 2
@@ -20,12 +24,13 @@ res control 1
 dp datapath 10
 res datapath 4
 trf datapath 1
-arr control 3
-arr datapath 3"
+arr control 6
+arr datapath 3
+pe control 1 tb_arr"
 control_words='valid|ready|busy|state|count|ptr|addr|_en\b|enable|step|ctl|drain|zero|sel|tag|start|last|chain|wr_|rd_'
 
-# DRAW_LINES (file:first-last) holds a draw to one line range, for lines that the open
-# draws never reached.
+# DRAW_LINES (file:first-last, several separated by blanks) holds a draw to those line
+# ranges, for lines that the open draws never reached.
 range=${DRAW_LINES:-}
 
 [[ -f $table ]] || printf 'id\tfile\tline\told\tnew\ttest\n' >"$table"
@@ -68,9 +73,25 @@ in_range() {
     cat
     return
   fi
-  awk -F '\t' -v file="${range%%:*}" -v span="${range#*:}" '
-    BEGIN { split(span, bound, "-") }
-    $1 == file && $2 >= bound[1] + 0 && $2 <= bound[2] + 0
+  awk -F '\t' -v ranges="$range" '
+    BEGIN {
+      count = split(ranges, list, " ")
+      for (i = 1; i <= count; i++) {
+        split(list[i], part, ":")
+        split(part[2], bound, "-")
+        file[i] = part[1]
+        first[i] = bound[1] + 0
+        last[i] = bound[2] + 0
+      }
+    }
+    {
+      for (i = 1; i <= count; i++) {
+        if ($1 == file[i] && $2 >= first[i] && $2 <= last[i]) {
+          print
+          next
+        }
+      }
+    }
   '
 }
 
@@ -124,7 +145,7 @@ drawn() {
 
 next_id=$(($(rows | cut -f 1 | tr -d m | sort -n | tail -n 1 | sed 's/^0*//') + 1))
 
-while read -r unit class want; do
+while read -r unit class want test; do
   files=("rtl/mxu_$unit.sv")
   [[ -f rtl/mxu_$unit.f ]] && mapfile -t files < <(grep -v '_pkg\.sv$' "rtl/mxu_$unit.f")
   ready=1
@@ -152,7 +173,7 @@ while read -r unit class want; do
       new=$(mutate "${op_exprs[op]}" "$text")
       [[ $new != "$text" ]] || continue
       printf 'm%02d\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$file" "$line" "$text" "$new" \
-        "$(catching_test "$file")" >>"$table"
+        "${test:-$(catching_test "$file")}" >>"$table"
       echo "draw: m$(printf %02d "$next_id") $unit $class ${op_names[op]} $file:$line"
       next_id=$((next_id + 1))
       have=$((have + 1))
