@@ -3,8 +3,8 @@ Abiul-MXU interface
 
 The MXU has one clock (``i_clk``, rising edge) and one synchronous active-low reset
 (``i_rst_n``). It talks to the core through an issue port and a set of report outputs, and to the
-core's load-store unit (LSU) through a tagged request and response port. Types are those of
-``mxu_pkg``.
+core's load-store unit (LSU) through a tagged request and response port. A scan enable from the
+core's DFT logic opens the clock gates of the array for test. Types are those of ``mxu_pkg``.
 
 Ports
 -----
@@ -55,6 +55,10 @@ Core side
      - out
      - logic
      - queue empty and nothing in flight
+   * - ``i_scan_en``
+     - in
+     - logic
+     - scan enable from the core's DFT logic, low in functional operation (Scan enable)
 
 LSU side
 ~~~~~~~~
@@ -89,6 +93,26 @@ LSU side
 
 There are no other ports. Every report output is valid-only, and the core must take every report in
 the cycle in which it is presented.
+
+Scan enable
+~~~~~~~~~~~
+
+``i_scan_en`` drives the test enable of every clock gate in the block. These are the accumulator
+gate of every cell and, in mxu_arr, the gates of the A and B operand registers and of the odd-row
+drain registers. The core's DFT logic drives it and holds it low in functional operation. While it
+is low it changes nothing, and every result and cycle count in this document holds.
+
+While the enable is high, every gated clock runs in every cycle. Every operand register, drain
+register and accumulator pair then loads its input in every cycle, so that scan shift can pass
+through those flops. An accumulator does not hold in this mode and loses its contents. The C tiles
+in mxu_res, the input tiles, the queue and every other register are not gated and are not affected.
+
+- The enable may be raised only while the block is idle (``o_idle`` high), and no op may be in
+  flight while it is high. The interface does not define what happens to an op in flight while it
+  is high. A chain's accumulator, for example, would be overwritten.
+- After the enable drops, the next MMA starts its chain with a load step, so its result is exact.
+- The block does not synchronize the enable. It is a synchronous input, sampled on ``i_clk`` like
+  the other inputs (Port timing).
 
 Micro-ops
 ---------
@@ -305,7 +329,9 @@ Reset
 There is one clock domain, so the whole block resets together. Reset clears the queue, the scoreboard,
 the slots, the memory contexts, the tags, the chain state and the registers (to the values in the
 register table). Tile contents are undefined after reset. A reset of one cycle is complete, and a
-longer reset leaves the same state.
+longer reset leaves the same state. The scan enable has no effect on reset. Every control flop
+resets with it high or low, because the clock gates gate only datapath registers, which have no
+reset.
 
 - While ``i_rst_n`` is low, ``o_uop_ready`` and ``o_mem_req_valid`` are low, responses are dropped
   and ``i_flush`` is ignored. Every report output is low from the first reset cycle onward.
@@ -536,11 +562,22 @@ driven by a BUFx2 cell, and every output drives 3.9 fF, about four buffer inputs
      - 30% (750 ps)
      - 25 ps
      - from a synchronizer flop in the core, late at the block edge
+   * - ``i_scan_en``
+     - in
+     - 30% (750 ps)
+     - 25 ps
+     - from a flop of the core's DFT logic, and set to 0 by case analysis
    * - every other port of a unit laid out alone
      - in, out
      - 20% (500 ps)
      - 25 ps in, 0 ps out
      - a neighbouring unit's flop and a long route
+
+The constraints of this document are those of functional operation, in which the scan enable is
+held low, so they also set it to 0 by case analysis and no path from it is timed. Its one net
+reaches every clock gate of the array (416 at full size) and would not cross the array within a
+cycle. Shift runs on the tester's slower clock and capture holds the enable steady, so scan mode
+needs no single-cycle path from it. Its scan-mode constraints belong to the chip's DFT flow.
 
 The ports of the decode cycle t+1 (the slices out of mxu_trf, mxu_unpk in and out, the operands
 into mxu_arr) take the budgets of the Operand path section of the Abiul-MXU specification instead

@@ -219,6 +219,15 @@ enabled in step 0 of a chain, because the accumulator must load rather than hold
 side registers are clocked in every FP step, because a zero product can still change a sticky bit.
 Results and timing are identical with gating on and off.
 
+The scan enable ``i_scan_en`` drives the test enable of every ``mxu_clkgate`` in the block, which
+are the accumulator gate of each PE and the gates of the operand registers and drain registers in
+mxu_arr. It runs from the block port to every gate with no register and no copy per row, which is
+why the functional constraints set it to 0 by case analysis rather than time it (Port timing in
+the Abiul-MXU interface document). While it is high every gated clock runs in every cycle,
+whatever its own enable, and while it is low the gates work as described in this note. Its rule
+of use is in Scan enable in the interface document. The proofs of the array harness tie it low and
+``make gl`` drives it low, so they cover functional operation only.
+
 FP8 datapath
 ~~~~~~~~~~~~
 
@@ -395,13 +404,13 @@ and the B broadcast, which runs the full height of the column.
      - 764 / (769 + 653), of which the drain 46% and B 8%
      - 54%
    * - horizontal wires per row
-     - 4 lanes x 36 bits (``a_lane_t``) + 3 (``pe_ctl_t``) + 1 (gating enable)
-     - 148
+     - 4 lanes x 36 bits (``a_lane_t``) + 3 (``pe_ctl_t``) + 1 (gating enable) + 1 (scan enable)
+     - 149
    * - usable M6 tracks per row
      - 55.8 um / 64 nm = 871, x 0.75 = 653, less 55.8 / 10.8 x 13 = 67
      - 586
    * - horizontal share
-     - 148 / 586
+     - 149 / 586
      - 25%
 
 The count fits. The drain and the B broadcast take about half of the usable vertical tracks,
