@@ -132,6 +132,9 @@ ifeq ($(filter rtl/$(MXU_UNIT).sv,$(MXU_UNIT_SOURCES)),)
   $(error no file list for $(MXU_UNIT) from slang)
 endif
 export VERILOG_FILES = $(addprefix $(MXU_ROOT)/,$(MXU_UNIT_SOURCES))
+# Files that the sources include, for the digest of the layout record.
+MXU_UNIT_INCLUDES := $(shell cd $(MXU_ROOT) && slang -q --top $(MXU_UNIT) $(MXU_SOURCES) \
+  --depfile-trim --Minclude /dev/stdout 2>/dev/null | grep -v '^Build failed')
 
 ifneq ($(MXU_RAMS)$(MXU_LEAVES),)
   export MACRO_PLACE_HALO = 2 2

@@ -1,25 +1,68 @@
 #!/usr/bin/env bash
 # Lists every input of one unit's layout with its SHA-256, run from the top of the tree.
 set -euo pipefail
+export LC_ALL=C
 
 unit=$1
 size=$2
 root=$PWD
 
-# UNIT INPUTS
-# The unit's sources and hooks as its config names them, the constraints and the config.
-variables=(VERILOG_FILES PDN_TCL MACRO_PLACEMENT_TCL POST_CTS_TCL PRE_IO_PLACEMENT_TCL
-  POST_GLOBAL_PLACE_TCL PRE_FLOORPLAN_TCL POST_FLOORPLAN_TCL SDC_FILE)
-printed=$(make -s -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/pnr/config.mk" MXU_UNIT="$unit" \
-  MXU_SIZE="$size" "${variables[@]/#/print-}" 2>&1)
-files=$(sed -n 's/^[A-Z_]*: //p' <<<"$printed" | tr ' ' '\n' | grep "^$root/" | sed "s|^$root/||")
-if ! grep -qx "rtl/$unit.sv" <<<"$files"; then
-  echo "digest: no sources for $unit in its config" >&2
+fail() {
+  echo "digest: $*" >&2
   exit 1
-fi
-files+=$'\n'syn/pnr/config.mk$'\n'syn/pnr/signoff.tcl
-for file in $(sort -u <<<"$files"); do
-  echo "input $(sha256sum "$file" | cut -d ' ' -f 1) $file"
+}
+
+hash_of() {
+  local sum
+  sum=$(sha256sum "$1") || fail "cannot read $1"
+  echo "${sum%% *}"
+}
+
+for tool in make slang sha256sum; do
+  command -v "$tool" > /dev/null || fail "no $tool"
+done
+
+# OVERRIDES
+# The config decides every setting of the flow, so a flow variable or a config knob set from
+# the environment or the make command line would lay out something that the digest does not
+# describe. Only the unit, the size, the thread count and the leaf folder may come from there.
+flow_variables=$(grep -E '^[A-Z][A-Z0-9_]+:$' "$FLOW_HOME/scripts/variables.yaml" | tr -d ':')
+for name in $(compgen -e) $(tr ' ' '\n' <<<"${MAKEFLAGS:-}" | sed -n 's/^\([A-Za-z_][A-Za-z0-9_]*\)=.*/\1/p'); do
+  case $name in
+    MXU_UNIT | MXU_SIZE | MXU_CORES | MXU_MACRO_HOME | NUM_CORES) continue ;;
+    MXU_*) fail "$name is set outside the config" ;;
+  esac
+  if grep -qx "$name" <<<"$flow_variables"; then
+    fail "flow variable $name is set outside the config"
+  fi
+done
+
+# UNIT INPUTS
+# The unit's sources, include files and hooks as its config names them, the constraints and
+# the config. A file of the flow itself is covered by the flow lines below.
+variables=(VERILOG_FILES MXU_UNIT_INCLUDES PDN_TCL MACRO_PLACEMENT_TCL POST_CTS_TCL
+  PRE_IO_PLACEMENT_TCL POST_GLOBAL_PLACE_TCL PRE_FLOORPLAN_TCL POST_FLOORPLAN_TCL SDC_FILE
+  OPENROAD_EXE YOSYS_EXE)
+printed=$(env -u MAKEFLAGS make -s -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
+  MXU_UNIT="$unit" MXU_SIZE="$size" "${variables[@]/#/print-}" 2>&1) ||
+  fail "the config of $unit does not load"
+value() {
+  sed -n "s/^$1: //p" <<<"$printed"
+}
+files="syn/pnr/config.mk syn/pnr/signoff.tcl"
+for file in $(value VERILOG_FILES) $(value MXU_UNIT_INCLUDES); do
+  files+=" ${file#"$root"/}"
+done
+for file in $(for name in "${variables[@]:2:8}"; do value "$name"; done); do
+  case $file in
+    "$root"/*) files+=" ${file#"$root"/}" ;;
+    "$FLOW_HOME"/*) ;;
+    *) fail "$file is neither in the tree nor in the flow" ;;
+  esac
+done
+grep -qx "rtl/$unit.sv" < <(tr ' ' '\n' <<<"$files") || fail "no sources for $unit in its config"
+for file in $(tr ' ' '\n' <<<"$files" | sort -u); do
+  echo "input $(hash_of "$file") $file"
 done
 
 # LEAF
@@ -30,13 +73,27 @@ case $unit in
   *) leaf="" ;;
 esac
 if [[ -n $leaf ]]; then
-  echo "leaf $(bash "$0" "$leaf" "$size" | sha256sum | cut -d ' ' -f 1) $leaf"
+  leaf_inputs=$(bash "$0" "$leaf" "$size") || fail "no input list for $leaf"
+  leaf_digest=$(sha256sum <<<"$leaf_inputs")
+  echo "leaf ${leaf_digest%% *} $leaf"
 fi
 
 # FLOW
-# The tool versions and the flow's own scripts and platform setup, not its cell libraries.
-versions="$(openroad -version 2>&1 | head -n 1) $(yosys -V) $(slang --version)"
-scripts=$(cd "$FLOW_HOME" && find Makefile scripts platforms/asap7 -maxdepth 1 -type f -print0 |
-  sort -z | xargs -0 sha256sum | sha256sum | cut -d ' ' -f 1)
-echo "flow $(sha256sum <<<"$versions" | cut -d ' ' -f 1) versions: $versions"
-echo "flow $scripts scripts and platform setup"
+# The flow's scripts, utilities and whole platform, and the tools that it runs. A tool that is
+# a wrapper script is hashed with every program that the script names.
+flow_files=$(cd "$FLOW_HOME" && find Makefile scripts util platforms/asap7 -type f -print0 |
+  sort -z | xargs -0 sha256sum) || fail "cannot read the flow"
+flow_digest=$(sha256sum <<<"$flow_files")
+echo "flow ${flow_digest%% *} scripts, utilities and platform"
+plugin=$(yosys-config --datdir)/plugins/slang.so
+for tool in "$(value OPENROAD_EXE)" "$(value YOSYS_EXE)" "$plugin"; do
+  program=$(readlink -f "$tool") || fail "no $tool"
+  sums=$(hash_of "$program")
+  if [[ $(head -c 2 "$program") == '#!' ]]; then
+    for named in $(grep -oE '/[^ "]+' "$program" | sort -u); do
+      [[ -f $named && -x $named ]] && sums+=" $(hash_of "$named")"
+    done
+  fi
+  tool_digest=$(sha256sum <<<"$sums")
+  echo "tool ${tool_digest%% *} $(basename "$tool")"
+done

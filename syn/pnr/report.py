@@ -3,6 +3,7 @@ import argparse
 import datetime
 import hashlib
 import json
+import math
 import re
 import subprocess
 import sys
@@ -63,7 +64,9 @@ def read_unit(work, name):
 
 
 def failures(figures):
-    found = [key for key in ("setup_WC", "hold_WC", "setup_BC", "hold_BC") if figures[key] < 0]
+    # A slack printed as -0.0 was negative before rounding.
+    found = [key for key in ("setup_WC", "hold_WC", "setup_BC", "hold_BC")
+             if figures[key] < 0 or math.copysign(1.0, figures[key]) < 0]
     found += [key for key in ("drc", "unrouted", "undelayed_ports") if figures[key] != 0]
     return found
 
@@ -113,13 +116,17 @@ def read_record(name):
         if line.startswith("#"):
             continue
         key, _, rest = line.partition(" ")
-        if key in ("input", "leaf", "flow"):
+        if key in ("input", "leaf", "flow", "tool"):
             inputs.append(line + "\n")
         elif key in ("unit", "digest", "date"):
             header[key] = rest
         elif key == "figure":
             field, _, value = rest.partition(" ")
+            if field in figures:
+                raise ValueError(f"{path}:{number}: second figure {field}")
             figures[field] = value if field == "latency_source" else float(value)
+            if field != "latency_source" and not math.isfinite(figures[field]):
+                raise ValueError(f"{path}:{number}: figure {field} is not a number")
         else:
             raise ValueError(f"{path}:{number}: cannot parse '{line}'")
     missing = [key for key in ("unit", "digest", "date") if key not in header]

@@ -16,14 +16,32 @@ run_name() {
   esac
 }
 
+leaf_of() {
+  case $1 in
+    mxu_arr) echo mxu_pe ;;
+    mxu_res) echo mxu_res_lane ;;
+  esac
+}
+
+digest_file() {
+  sha256sum < "$1" 2>/dev/null | cut -d ' ' -f 1
+}
+
 # ONE UNIT
 # Every run lays out its own copy of the sources, so later edits do not mix in. The run
-# leaves its result in status: passed or failed.
+# leaves its result in status: passed, failed, or partial for a run that PNR_STOP ends early.
+# A leaf always runs to its end, because its parent needs the abstract.
 run_unit() {
-  local unit=$1 size=$2 name work src
+  local unit=$1 size=$2 name work src leaf placed
   name=$(run_name "$unit" "$size")
   work=$out/$name
   src=$work/src
+  mkdir -p "$out"
+  exec 9> "$out/$name.lock"
+  if ! flock -n 9; then
+    echo "pnr: $name is being laid out by another call into $out"
+    return
+  fi
   rm -rf "$work"
   mkdir -p "$src"
   cp -r rtl syn "$src/"
@@ -35,13 +53,25 @@ run_unit() {
     return
   fi
 
+  # The leaf abstract in the output folder must come from the leaf inputs of this copy.
+  leaf=$(leaf_of "$unit")
+  if [[ -n $leaf ]]; then
+    placed=$(digest_file "$out/$leaf/inputs.txt")
+    if [[ $(cat "$out/$leaf/status" 2>/dev/null) != passed ]] ||
+      ! grep -qx "leaf $placed $leaf" "$work/inputs.txt"; then
+      echo "pnr: $name needs a passed run of $leaf on the same leaf inputs"
+      echo failed > "$work/status"
+      return
+    fi
+  fi
+
   echo "pnr: $name started $(date '+%T')"
-  if [[ -n ${PNR_STOP:-} ]]; then
+  if [[ -n ${PNR_STOP:-} && -z $(leaf_of_parent "$unit") ]]; then
     # A partial run ends at global routing and reports the array's wires.
     if flow_make grt > "$work/flow.log" 2>&1 &&
       flow_make run RUN_SCRIPT="$src/syn/pnr/arr_report.tcl" RUN_LOG_NAME_STEM=5_arr_report \
         > "$work/report.log" 2>&1; then
-      echo passed > "$work/status"
+      echo partial > "$work/status"
     else
       echo failed > "$work/status"
     fi
@@ -51,28 +81,31 @@ run_unit() {
   if flow_make finish > "$work/flow.log" 2>&1 &&
     flow_make run RUN_SCRIPT="$src/syn/pnr/signoff.tcl" RUN_LOG_NAME_STEM=7_signoff \
       > "$work/signoff.log" 2>&1 &&
-    { [[ $unit != mxu_pe && $unit != mxu_res_lane ]] ||
+    { [[ -z $(leaf_of_parent "$unit") ]] ||
       flow_make generate_abstract > "$work/abstract.log" 2>&1; }; then
     echo "pnr: $name finished $(date '+%T')"
     echo passed > "$work/status"
+    # The record is written as soon as the unit ends, so that a call cut short keeps it.
+    python3 syn/pnr/report.py --record "$out" "$name" > "$work/record.md" ||
+      echo "pnr: $name missed a criterion, no record"
   else
     echo "pnr: $name failed $(date '+%T'), see $work"
     echo failed > "$work/status"
   fi
 }
 
-leaf_of() {
+leaf_of_parent() {
   case $1 in
-    mxu_arr) echo mxu_pe ;;
-    mxu_res) echo mxu_res_lane ;;
+    mxu_pe) echo mxu_arr ;;
+    mxu_res_lane) echo mxu_res ;;
   esac
 }
 
 # CURRENT RECORDS
-# A unit whose record in syn/pnr/records has the digest of the tree's inputs is not laid
-# out again, unless PNR_STOP asks for a partial run. A parent that runs needs the abstract of
-# a passed run of its leaf on the same inputs, so its leaf runs again when the output folder
-# has none.
+# A unit whose record in syn/pnr/records passes report.py --check against the tree is not
+# laid out again, unless PNR_STOP asks for a partial run. A parent that runs needs the
+# abstract of a passed run of its leaf on the same inputs, so its leaf runs again when the
+# output folder has none.
 declare -A digest_of
 declare -A run_of
 for spec in "$@"; do
@@ -85,8 +118,7 @@ for spec in "$@"; do
   fi
   digest_of[$name]=$(sha256sum <<<"$inputs" | cut -d ' ' -f 1)
   run_of[$name]=1
-  if [[ -z ${PNR_STOP:-} ]] &&
-    grep -qx "digest ${digest_of[$name]}" "syn/pnr/records/$name.txt" 2>/dev/null; then
+  if [[ -z ${PNR_STOP:-} ]] && python3 syn/pnr/report.py --check "$name" > /dev/null; then
     run_of[$name]=0
   fi
 done
@@ -96,7 +128,7 @@ for spec in "$@"; do
   leaf=$(leaf_of "$unit")
   if [[ -n $leaf && ${run_of[$name]} == 1 && ${run_of[$leaf]:-} == 0 ]]; then
     if [[ $(cat "$out/$leaf/status" 2>/dev/null) != passed ||
-      $(sha256sum < "$out/$leaf/inputs.txt" 2>/dev/null | cut -d ' ' -f 1) != "${digest_of[$leaf]}" ]]; then
+      $(digest_file "$out/$leaf/inputs.txt") != "${digest_of[$leaf]}" ]]; then
       run_of[$leaf]=1
     fi
   fi
@@ -105,7 +137,8 @@ done
 # UNITS
 # Each argument is a unit with its array size, for example mxu_seq:4, and up to PNR_JOBS
 # units run at once in the order given. A unit that places a leaf as a macro starts after
-# the run of that leaf has ended. A leaf left out of the list is taken from its last run.
+# the run of that leaf has ended. A leaf left out of the list is taken from its last run,
+# which must have the leaf inputs of the tree.
 declare -A pid_of
 names=""
 ran=""
@@ -122,9 +155,6 @@ for spec in "$@"; do
   leaf=$(leaf_of "$unit")
   if [[ -n $leaf && -n ${pid_of[$leaf]:-} ]]; then
     wait "${pid_of[$leaf]}"
-  elif [[ -n $leaf && $(cat "$out/$leaf/status" 2>/dev/null) != passed ]]; then
-    echo "pnr: $name needs a passed run of $leaf, in the list or before it" >&2
-    exit 2
   fi
   while (($(jobs -rp | wc -l) >= jobs_max)); do
     wait -n
@@ -137,21 +167,24 @@ wait
 # FIGURES
 if [[ -n ${PNR_STOP:-} ]]; then
   status=0
-  for name in $names; do
-    cat "$out/$name/reports/asap7/$name/base/5_arr_report.txt" 2>/dev/null || status=1
-    [[ $(cat "$out/$name/status" 2>/dev/null) == passed ]] || status=1
+  for name in $ran; do
+    if [[ -n $(leaf_of_parent "$name") ]]; then
+      [[ $(cat "$out/$name/status" 2>/dev/null) == passed ]] || status=1
+    else
+      cat "$out/$name/reports/asap7/$name/base/5_arr_report.txt" 2>/dev/null || status=1
+      [[ $(cat "$out/$name/status" 2>/dev/null) == partial ]] || status=1
+    fi
   done
   exit $status
 fi
-# The runs of this call write the records of the units that passed, and then every unit
-# named must have a passing record with the tree's digest.
+# Every unit named must have a passing record with the tree's digest.
 failed=""
 for name in $ran; do
   [[ $(cat "$out/$name/status" 2>/dev/null) == passed ]] || failed+=" $name"
 done
 [ -z "$failed" ] || echo "pnr: flow failed for$failed"
 if [[ -n $ran ]]; then
-  python3 syn/pnr/report.py --record "$out" $ran | tee "$out/runs.md"
+  python3 syn/pnr/report.py "$out" $ran | tee "$out/runs.$$.md"
 fi
-python3 syn/pnr/report.py --check $names | tee "$out/report.md"
+python3 syn/pnr/report.py --check $names | tee "$out/report.$$.md"
 exit "${PIPESTATUS[0]}"
