@@ -12,8 +12,8 @@ LSU response register. The drain and the port timing were changed, and the chang
 more in the same way. Its rows are in the third table. The 4x4 layout of mxu_arr then missed on the
 B broadcast, and the operand registers moved from mxu_unpk into mxu_arr. The findings on the
 broadcast and on that move are in the fourth table. The placement of the full-size array in
-``make arr_full`` then showed the CFG gating enable missing the cycle, and that row is in the last
-table. The last column names the test or run that covers each row. A test on the known-issues list
+``make arr_full`` then showed the CFG gating enable missing the cycle, and that row is in the
+Full-size array table. The scan enable came last, and its review is in the last table. The last column names the test or run that covers each row. A test on the known-issues list
 beside the test list runs but does not yet pass. A row covered by ``make pnr`` stays open until the
 units that it names pass that run, and the Layout section of the README gives the state of each unit
 and the figures of ``make arr_full``. The last layout there ran the script of ``make pnr`` unit by unit
@@ -346,3 +346,50 @@ Full-size array
        - the array proofs of ``make formal``, where the enable is a free input in every cycle
        - ``fp_gating`` and ``int_corners`` (gating off and on)
        - ``make arr_full``, not rerun after the change, so the row stays open
+
+Scan enable
+-----------
+
+The scan enable was added to every clock gate of the array after the block was complete, and the
+change was then reviewed in the same way, with the requirements and the change at hand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - DR-23
+     - The full-size array with the enable timed as a core input. One net from the port of
+       mxu_arr reaches 416 clock gates (256 accumulator, 32 operand and 128 drain gates) with 70%
+       of the cycle. The CFG gating enable of DR-22 had the same shape with 256 loads and missed
+       by 2,517 ps, so the scan enable would miss by about as much.
+     - high
+     - The enable is constant in functional operation, so the constraints set it to 0 by case
+       analysis. Shift runs on the tester's slower clock and capture holds the enable steady, so
+       scan mode needs no single-cycle path from it. Its scan-mode timing belongs to the chip's
+       DFT constraints.
+     - - ``make synth`` and ``make pnr`` with the case analysis in syn/mxu.sdc
+       - no scan-mode timing run, which the block does not own
+   * - DR-24
+     - Nothing checks the enable. Every bench and proof ties it low, so a clock gate whose test
+       enable is tied back to 0 passes every test.
+     - medium
+     - Concurrent assertions state that every operand register, drain copy and accumulator pair
+       loads its input after a cycle with the enable high, and the array bench and one
+       top-level test raise the enable.
+     - - the assertions ``a_scan_loads`` (mxu_pe) and ``a_a_opnd_scan``, ``a_b_opnd_scan`` and
+         ``a_odd_scan`` (mxu_arr)
+       - ``tb_arr`` and ``tb_arr_2``, which count every gated clock edge
+       - ``scan_idle``
+       - mutants m39 and m43
+   * - DR-25
+     - The mutant m32 names the text ``.i_test_en(1'b0),``, which the change removed, so
+       ``make mutants`` reports it without a verdict and fails.
+     - medium
+     - The row leaves the table because its line is gone, and a new draw takes the test enables
+       of the array and the cell.
+     - ``make mutants``
