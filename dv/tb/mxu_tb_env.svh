@@ -17,6 +17,7 @@ class mxu_tb_env;
   event tick;
   int reset_left;  // reset cycles still to drive
   bit rst_n;  // driven in the current cycle
+  bit scan_en;  // low unless a scan test raises it
   bit mem_idle_seen;  // i_mem_idle high since reset ended
   int reset_end_cycle = -1;  // first cycle out of reset
   bit trace;  // print every port event
@@ -73,6 +74,7 @@ class mxu_tb_env;
     rst_n             = 1'b0;
     reset_left        = 4;
     vif.rst_n         = 1'b0;
+    vif.scan_en       = 1'b0;
     vif.uop_valid     = 1'b0;
     vif.uop           = '0;
     vif.flush         = 1'b0;
@@ -264,6 +266,7 @@ class mxu_tb_env;
     if (rst_n && lsu.idle) mem_idle_seen = 1'b1;
 
     vif.cb.rst_n         <= rst_n;
+    vif.cb.scan_en       <= scan_en;
     vif.cb.uop_valid     <= core.valid;
     vif.cb.uop           <= core.uop;
     vif.cb.flush         <= core.flush;

@@ -5,6 +5,7 @@ interface mxu_tb_if (
   import mxu_pkg::*;
 
   logic      rst_n;
+  logic      scan_en = 1'b0;  // low in functional operation
 
   // CORE PORT
   logic      uop_valid;
@@ -34,6 +35,7 @@ interface mxu_tb_if (
   clocking cb @(posedge clk);
     default input #1step output #1;
     output rst_n;
+    output scan_en;
     output uop_valid;
     output uop;
     output flush;

@@ -6,6 +6,7 @@
 dv/tb/mxu_ref_model.sv
 dv/tb/mxu_tb_if.sv
 dv/tb/mxu_tb_gate_if.sv
+dv/tb/mxu_tb_reg_probe.sv
 dv/tb/mxu_tb_pkg.sv
 dv/tb/mxu_tb_cases_pkg.sv
 dv/tb/mxu_tb_tests_pkg.sv
@@ -23,4 +24,5 @@ dv/tb/tests/mxu_num_tests.sv
 dv/tb/tests/mxu_review_tests.sv
 dv/tb/tests/mxu_hazard_tests.sv
 dv/tb/tests/mxu_meet_port_tests.sv
+dv/tb/tests/mxu_scan_tests.sv
 dv/tb/tb_top.sv

@@ -17,6 +17,7 @@ module tb_top;
   import mxu_tb_review_tests_pkg::*;
   import mxu_tb_hazard_tests_pkg::*;
   import mxu_tb_meet_port_tests_pkg::*;
+  import mxu_tb_scan_tests_pkg::*;
 
 
   logic clk = 1'b0;
@@ -37,15 +38,138 @@ module tb_top;
     end
   end
 
+  // SCAN REGISTER PROBE
+  // Every operand register, odd-row drain copy and accumulator pair of the array against its
+  // D input and its gated clock, for the scan tests.
+  logic [ROWS-1:0] a_loaded;
+  logic [ROWS-1:0] a_changed;
+  logic [ROWS-1:0][7:0] a_edges;
+  logic [COLS-1:0] b_loaded;
+  logic [COLS-1:0] b_changed;
+  logic [COLS-1:0][7:0] b_edges;
+  logic [ROWS/2-1:0][COLS-1:0] odd_loaded;
+  logic [ROWS/2-1:0][COLS-1:0] odd_changed;
+  logic [ROWS/2-1:0][COLS-1:0][7:0] odd_edges;
+  logic [ROWS-1:0][COLS-1:0] sum_loaded;
+  logic [ROWS-1:0][COLS-1:0] sum_changed;
+  logic [ROWS-1:0][COLS-1:0][7:0] sum_edges;
+  logic [ROWS-1:0][COLS-1:0] carry_loaded;
+  logic [ROWS-1:0][COLS-1:0] carry_changed;
+  logic [ROWS-1:0][COLS-1:0][7:0] carry_edges;
+  logic scan_widths_match;
+
+  // The drain and accumulator probes take their widths from the package, because Verilator
+  // takes no parameter from a name inside a generate block of the unit. The scan tests fail
+  // if they differ.
+  initial begin
+    scan_widths_match = $bits(u_dut.u_arr.g_pair[0].g_col[0].odd_r) == $bits(pe_out_t);
+    scan_widths_match &= $bits(u_dut.u_arr.g_row[1].g_col[0].u_pe.o_pe) == $bits(pe_out_t);
+    scan_widths_match &= $bits(u_dut.u_arr.g_row[0].g_col[0].u_pe.sum_r) == WIN_W;
+    scan_widths_match &= $bits(u_dut.u_arr.g_row[0].g_col[0].u_pe.sum_nxt) == WIN_W;
+    scan_widths_match &= $bits(u_dut.u_arr.g_row[0].g_col[0].u_pe.carry_r) == WIN_W;
+    scan_widths_match &= $bits(u_dut.u_arr.g_row[0].g_col[0].u_pe.carry_nxt) == WIN_W;
+    scan_widths_match &= $bits(u_dut.u_arr.g_a_reg[0].opnd_r) == $bits(u_dut.u_arr.i_a_opnd[0]);
+    scan_widths_match &= $bits(u_dut.u_arr.g_b_reg[0].opnd_r) == $bits(u_dut.u_arr.i_b_opnd[0]);
+  end
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_scan_a
+    mxu_tb_reg_probe #(
+        .WIDTH($bits(u_dut.u_arr.i_a_opnd[row]))
+    ) u_probe (
+        .i_clk    (clk),
+        .i_reg_clk(u_dut.u_arr.g_a_reg[row].opnd_clk),
+        .i_d      (u_dut.u_arr.i_a_opnd[row]),
+        .i_q      (u_dut.u_arr.g_a_reg[row].opnd_r),
+        .o_loaded (a_loaded[row]),
+        .o_changed(a_changed[row]),
+        .o_edges  (a_edges[row])
+    );
+  end
+
+  for (genvar col = 0; col < COLS; col++) begin : g_scan_b
+    mxu_tb_reg_probe #(
+        .WIDTH($bits(u_dut.u_arr.i_b_opnd[col]))
+    ) u_probe (
+        .i_clk    (clk),
+        .i_reg_clk(u_dut.u_arr.g_b_reg[col].opnd_clk),
+        .i_d      (u_dut.u_arr.i_b_opnd[col]),
+        .i_q      (u_dut.u_arr.g_b_reg[col].opnd_r),
+        .o_loaded (b_loaded[col]),
+        .o_changed(b_changed[col]),
+        .o_edges  (b_edges[col])
+    );
+  end
+
+  for (genvar pair = 0; pair < ROWS / 2; pair++) begin : g_scan_pair
+    for (genvar col = 0; col < COLS; col++) begin : g_scan_col
+      mxu_tb_reg_probe #(
+          .WIDTH($bits(pe_out_t))
+      ) u_probe (
+          .i_clk    (clk),
+          .i_reg_clk(u_dut.u_arr.g_pair[pair].g_col[col].drain_clk),
+          .i_d      (u_dut.u_arr.g_row[2*pair+1].g_col[col].u_pe.o_pe),
+          .i_q      (u_dut.u_arr.g_pair[pair].g_col[col].odd_r),
+          .o_loaded (odd_loaded[pair][col]),
+          .o_changed(odd_changed[pair][col]),
+          .o_edges  (odd_edges[pair][col])
+      );
+    end
+  end
+
+  for (genvar row = 0; row < ROWS; row++) begin : g_scan_row
+    for (genvar col = 0; col < COLS; col++) begin : g_scan_col
+      mxu_tb_reg_probe #(
+          .WIDTH(WIN_W)
+      ) u_sum_probe (
+          .i_clk    (clk),
+          .i_reg_clk(u_dut.u_arr.g_row[row].g_col[col].u_pe.acc_clk),
+          .i_d      (u_dut.u_arr.g_row[row].g_col[col].u_pe.sum_nxt),
+          .i_q      (u_dut.u_arr.g_row[row].g_col[col].u_pe.sum_r),
+          .o_loaded (sum_loaded[row][col]),
+          .o_changed(sum_changed[row][col]),
+          .o_edges  (sum_edges[row][col])
+      );
+
+      mxu_tb_reg_probe #(
+          .WIDTH(WIN_W)
+      ) u_carry_probe (
+          .i_clk    (clk),
+          .i_reg_clk(u_dut.u_arr.g_row[row].g_col[col].u_pe.acc_clk),
+          .i_d      (u_dut.u_arr.g_row[row].g_col[col].u_pe.carry_nxt),
+          .i_q      (u_dut.u_arr.g_row[row].g_col[col].u_pe.carry_r),
+          .o_loaded (carry_loaded[row][col]),
+          .o_changed(carry_changed[row][col]),
+          .o_edges  (carry_edges[row][col])
+      );
+    end
+  end
+
   mxu_tb_gate_if gate_bus (
       .clk          (clk),
-      .acc_gate_open(acc_gate_open)
+      .acc_gate_open(acc_gate_open),
+      .scan_en      (bus.scan_en),
+      .widths_match (scan_widths_match),
+      .a_loaded     (a_loaded),
+      .a_changed    (a_changed),
+      .a_edges      (a_edges),
+      .b_loaded     (b_loaded),
+      .b_changed    (b_changed),
+      .b_edges      (b_edges),
+      .odd_loaded   (odd_loaded),
+      .odd_changed  (odd_changed),
+      .odd_edges    (odd_edges),
+      .sum_loaded   (sum_loaded),
+      .sum_changed  (sum_changed),
+      .sum_edges    (sum_edges),
+      .carry_loaded (carry_loaded),
+      .carry_changed(carry_changed),
+      .carry_edges  (carry_edges)
   );
 
   mxu_top u_dut (
       .i_clk          (clk),
       .i_rst_n        (bus.rst_n),
-      .i_scan_en      (1'b0),
+      .i_scan_en      (bus.scan_en),
       .i_uop_valid    (bus.uop_valid),
       .o_uop_ready    (bus.uop_ready),
       .i_uop          (bus.uop),
@@ -257,6 +381,7 @@ module tb_top;
         reset_mem_test t = new(env, name, '{1, 2, 3, 5, 16}, 40);
         return t;
       end
+      "scan_idle": return mxu_tb_maker#(scan_idle_test)::make(env);
       default: return null;
     endcase
   endfunction
