@@ -11,11 +11,12 @@ Testbench
 ---------
 
 ``tb_top`` holds the clock, the reset, the full-size ``mxu_top`` and an interface whose clocking
-block samples every output just before the clock edge and drives every input one time unit after
-it. One loop in ``mxu_tb_env`` runs once a cycle. It reads the outputs of the cycle that just
-ended, hands them to the models in a fixed order (LSU responses, done reports, issue, LSU request,
-results, the issue handshake, flush, trap) and then plans the inputs of the next cycle. Tests run
-as a second thread that pushes micro-ops and waits on the loop.
+block samples every output just before the clock edge and drives every input one time unit after it.
+``i_scan_en`` is driven from ``bus.scan_en`` of the interface, which is low from time 0 and in every
+test but scan_idle. One loop in ``mxu_tb_env`` runs once a cycle. It reads the outputs of the cycle
+that just ended, hands them to the models in a fixed order (LSU responses, done reports, issue, LSU
+request, results, the issue handshake, flush, trap) and then plans the inputs of the next cycle.
+Tests run as a second thread that pushes micro-ops and waits on the loop.
 
 - The core model offers micro-ops in program order with random gaps, holds ``i_uop_valid`` until
   the op is taken, and gives every sent op a fresh id. It keeps each op until it is reported
@@ -58,8 +59,9 @@ as a second thread that pushes micro-ops and waits on the loop.
   calls it once a cycle with the port samples. Hazard waits are derived by applying the issue
   rules of the specification to the ops seen at the ports, and FP classes and flags come from the
   model's tiles. No RTL signal is read.
-- The gate probe in ``tb_top`` is the one place where the top-level testbench reads inside the
-  unit. It is described under Clock gate probe.
+- The top-level testbench reads inside the unit in two places, both in ``tb_top``. These are the
+  gate probe and the scan register probe, described under Clock gate probe and Scan register
+  probe.
 
 Stimulus classes
 ~~~~~~~~~~~~~~~~
@@ -313,6 +315,51 @@ clocked in a step that adds nothing, and only those two rows differed from the r
 cannot see the fault, because every zero K-slice of its stimulus falls in step 0 of an FP op,
 which always loads. Its probe checks only that no cell is gated there or in a step with a
 product.
+
+Scan register probe
+~~~~~~~~~~~~~~~~~~~
+
+While ``i_scan_en`` is high, every gated register of the array must load its D input in every
+cycle (Scan enable in the interface document). The ports cannot show this either, so ``tb_top``
+places one ``mxu_tb_reg_probe`` beside every such register. The probe reads the D input, the
+register and its gated clock through the hierarchy, and for each clock edge it gives three flags:
+the register holds the D input of that edge, that D input differed from the register, and the
+number of rising edges of the gated clock at that edge. The flags and ``bus.scan_en`` are carried
+on ``mxu_tb_gate_if`` and sampled just before every clock edge, like the gate enables. Nothing is
+added to the RTL for the probe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - At full size
+     - D input
+     - Gated clock
+   * - A operand register (``g_a_reg[row].opnd_r``)
+     - 16
+     - ``i_a_opnd[row]`` of ``mxu_arr``
+     - ``opnd_clk`` of the row
+   * - B operand register (``g_b_reg[col].opnd_r``)
+     - 16
+     - ``i_b_opnd[col]`` of ``mxu_arr``
+     - ``opnd_clk`` of the column
+   * - odd-row drain copy (``odd_r``)
+     - 128
+     - ``o_pe`` of the odd cell of its pair
+     - ``drain_clk``
+   * - ``sum_r`` of each cell
+     - 256
+     - ``sum_nxt``
+     - ``acc_clk``
+   * - ``carry_r`` of each cell
+     - 256
+     - ``carry_nxt``
+     - ``acc_clk``, shared with ``sum_r``
+
+That makes 672 registers on 416 gated clocks. The drain and accumulator probes take their widths
+from ``mxu_pkg``, because Verilator takes no parameter from a name inside a generate block of the
+unit. ``tb_top`` therefore compares those widths with the registers at time 0, and a scan test
+fails if one differs. Only scan_idle (Scan test) reads the flags.
 
 Tests
 -----
@@ -634,6 +681,14 @@ table, and a name that is not in it, or that builds a test of another name, fail
        LSU latency of 20 cycles
      - each of those ops, and each MMA of the loop, issues before the older memory op just
        ahead of it reports done (DR-05)
+   * - scan_idle
+     - ``i_scan_en`` raised for 32 clock edges in four idle windows, after the power-on reset,
+       after a reset in the steps of an MMA, after an MMA and after a LOAD, then INT8, INT4 and
+       E4M3 MMAs, some on tiles written before a window, a READC of every C row and a STORE of
+       C2
+     - every gated register of the array loads its D input on one edge of its gated clock at
+       every scan edge (scan register probe), the outputs held and ``o_idle`` high through each
+       window, and exact results after it (DR-24)
 
 Every drain test checks its C tiles against the reference model and first requires that the
 model knows every word it compares.
@@ -1172,6 +1227,42 @@ not built, so no run shows whether the tests catch them. An earlier copy that he
 ``o_uop_ready`` low in the first cycle after reset needed a new register and a full build, and
 was not built either.
 
+Scan test
+~~~~~~~~~
+
+scan_idle checks the rule of use in Scan enable of the interface document. The enable is raised only
+while the unit is idle, and the MMA after it starts its chain with a load step. Each window waits
+until the unit is idle and then holds ``i_scan_en`` high for 32 clock edges. At each of these scan
+edges every probed register must see exactly one rising edge of its gated clock and hold the D input
+that it had before the edge. Over the four windows that makes 128 scan edges and 86,016 checks of
+each kind. Through each window and the 8 cycles after it (160 cycles in all) every output must keep
+the value that it had before the window, so no request, done report, issue report, trap or result
+appears and ``o_idle`` stays high.
+
+The windows come after the power-on reset, after a two-cycle reset in the steps of an INT8 MMA,
+after an MMA and after a LOAD. The datapath registers have no reset, so the operand registers
+keep a K-slice of the cut MMA through the reset into the second window. The LOAD before the last
+window writes new images into the A and B tiles of the MMA before it. After the windows the test
+runs INT8, INT4 and E4M3 MMAs, some on tiles and C tiles written before a window, compares 128
+READC rows with the model and stores C2. The end-of-test comparison covers 352 memory rows, and
+the run takes 1,609 cycles.
+
+Note that the load check can fail only at an edge where D differs from the register. The
+accumulators and drain copies differ at almost every edge, but the operand registers differ only
+at the first edge of windows 1 and 2. In windows 3 and 4 only the clock count guards the operand
+registers. The test fails if any register never sees its D input differ from its value, or if
+a probe is not as wide as its register.
+
+We ran scan_idle at its seed of the test list (131), and it passed. With the new testbench,
+smoke_int8, rand_int8, reset_mid and int_corners gave the same logs line for line as on the tree
+before it.
+
+To show that the check can fail, we planted a deliberate test bug in a copy of the tree, never in
+the product. In the copy the test enable of the B operand gates was tied to 0. The RTL assertion
+``a_b_opnd_scan`` stopped the run in the first window. With assertions off, the testbench caught
+the fault at the first scan edge. It counted 512 clock and 512 load failures in windows 1 and 2,
+and 512 clock and no load failures in windows 3 and 4.
+
 Unit testbenches
 ~~~~~~~~~~~~~~~~
 
@@ -1200,7 +1291,7 @@ with a row pair, and its result stage has one empty half.
      - ``mxu_dp_model_pkg`` and each other
    * - ``tb_fpal``
      - ``mxu_unpk`` and one ``mxu_pe``, with the step control and operand registers of
-       ``mxu_arr`` kept in the testbench
+       ``mxu_arr`` kept in the testbench and the scan enable tied low
      - ``mxu_dp_model_pkg``, with special values, placement sweeps and random ops
    * - ``tb_res``
      - ``mxu_res``
@@ -1254,13 +1345,36 @@ The unit testbenches carry directed drain cases:
   fp, and the step controls and the op must be zero after every reset edge. The next op starts in
   the first cycle after the reset. Outside beat 1 every bus must carry its even row, and the drain
   registers must hold the model's odd rows of the last drain until the next one, while the odd
-  cells move on. The operand registers must not change after a clock edge with no step. These
-  last checks read the drain and operand registers inside ``mxu_arr``, because their clock gates
-  save power only and change nothing at the ports.
+  cells move on. The operand registers must not change after a clock edge with no step and no
+  scan. These last checks read the drain and operand registers inside ``mxu_arr``, because their
+  clock gates save power only and change nothing at the ports.
+- After the random mix, ``tb_arr`` shifts both arrays in scan. It leaves 3 idle cycles, holds
+  ``i_scan_en`` high for 10 cycles and leaves 2 more idle, and the op after that is a load step
+  checked against the model. The scan cycles have valid low and random slices and op fields, so
+  every D input changes. Before each scan edge ``check_scan`` takes the D input of every
+  register, and after the edge the register must hold it. These are the A and B operand
+  registers against ``i_a_opnd`` and ``i_b_opnd``, the drain copies against ``o_pe`` of the odd
+  cell, and the accumulator pairs against ``sum_nxt`` and ``carry_nxt``. That makes 832 registers
+  a cycle over both arrays at full size and 20 at 2x2. The bench never raises the enable during a
+  step or a drain.
+- In every cycle, scan or not, ``check_clocks`` counts the rising edges of every register clock
+  (``opnd_clk``, ``drain_clk`` and ``acc_clk``). It expects exactly one edge where the scan
+  enable or the clock's own enable was high before the edge, and none otherwise. The run fails
+  unless all 10 scan cycles were checked and each register kind took a new value at least once.
 - ``tb_res`` drives the bus as the array does, the even rows in t+18 and the odd rows in t+19.
   It runs two coded back-to-back drains into two tiles, whose words carry their tile, row and
   column so that a swapped row, pair or half changes the result, with a load row write to another
   tile in each beat. It ends by reading every row of all four tiles.
+
+To show that the scan checks of ``tb_arr`` can fail, we planted three deliberate test bugs in copies
+of the tree at 2x2, never in the product. Each copy sets one ``.i_test_en(i_scan_en)`` to
+``.i_test_en(1'b0)``, at the A operand gate, the drain gate or the accumulator gate. The clock count
+caught each of them in the first scan cycle. The drain fault passed the value check in that cycle
+because its D input equalled the old value, which is why the bench also counts edges. With the scan
+phase, both sizes of ``tb_arr`` passed. The 2x2 build took 23 s and the full-size build 108 to 133
+s, and the runs took under 1 s and 10 to 12 s. Later random draws moved with the scan phase, so two
+summary counts of the full-size run moved slightly (held copies from 172 to 171, idle checks from
+747 to 750). The op, chain and drain counts are unchanged.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1367,7 +1481,10 @@ run passed, and the known-issues list is empty. ``dv/scripts/cover_points.py`` r
 top-level data files and found 194 bins, of which 192 were hit. The other 2, the E4M3 infinity
 bins of the A and B operands, are waived by the one line of ``dv/tests/cover_waivers.txt``,
 because E4M3 has no infinity. The rule monitor, the reset checks, the clock gate probe and the
-done-report latency check ran in that run. The figures below come from it.
+done-report latency check ran in that run. The figures below come from it. The scan phase of
+``tb_arr``, scan_idle and the mutant rows m39 to m43 came after that run and were run on their
+own (Unit testbenches, Scan test and Mutants), not yet in a ``.ci/run``. With scan_idle the test
+list holds 107 top-level runs.
 
 .. list-table::
    :header-rows: 1
@@ -1542,9 +1659,10 @@ Both harnesses are reduced builds that keep 16 steps an op. The sequencer harnes
 fault report only when an outstanding op can produce it. One accepted op, chosen by the solver, is
 watched from acceptance to issue. The array harness builds ``mxu_unpk`` and ``mxu_arr`` at a 2x2
 array with 2 K pairs a step (LANES = 2) and keeps a shadow sum of every cell from the raw operand
-bytes. Every trace starts in reset, and all other inputs are free. The gating enable is one of
-them, so the pair and drain proofs hold whatever cycle it changes in, between two steps of one op
-included.
+bytes. Every trace starts in reset, and all other inputs but the scan enable are free. The
+gating enable is one of them, so the pair and drain proofs hold whatever cycle it changes in,
+between two steps of one op included. The harness ties ``i_scan_en`` low, so the proofs cover
+functional operation only.
 
 The array tasks run under the multiclock flow with one clock edge per solver step, so a depth of
 6 is three clock cycles.
@@ -1568,7 +1686,7 @@ assumes that ops step in order, as the sequencer drives them.
 The clock gate of the drain register only saves power. Beat 1 always follows the drain cycle, so a
 copy loaded in every cycle would put the same value on the bus, and no proof or check at the ports
 can tell the two apart. Only ``tb_arr`` sees the difference, because it reads the drain registers
-themselves.
+themselves and counts the edges of their gated clocks.
 
 mxu_unpk is combinational, and the operand registers and the step controls sit in mxu_arr. They
 take the decode in the cycle after the tile read, so step s still runs in t+2+s and every arr
@@ -1592,6 +1710,15 @@ drawn step in that cycle for half of its resets.
 The RTL assertions of ``mxu_arr`` compare the operand registers with the decoder output of the
 cycle before, and they are disabled in reset. The zero controls after reset and the hold of the
 side data are therefore checked only by the proofs and the harness simulation.
+
+Scan shift has RTL assertions and no proof. After a cycle with ``i_scan_en`` high,
+``a_scan_loads`` in ``mxu_pe`` requires ``sum_r`` and ``carry_r`` to equal the ``sum_nxt`` and
+``carry_nxt`` of that cycle, and ``a_a_opnd_scan``, ``a_b_opnd_scan`` and ``a_odd_scan`` in
+``mxu_arr`` require the operand registers and drain copies to equal their inputs of the cycle
+before. Two twins of the proof list allow for the enable. ``a_idle_holds`` has ``!i_scan_en`` in
+its antecedent, and the reference-sum check ``a_pair_exact`` stops after an idle cycle with the
+enable high and starts again at the next load step. Only ``tb_arr`` and scan_idle raise the
+enable.
 
 Every proved sequencer property also stands as a concurrent assertion in the RTL, so it is checked
 in ``tb_seq``, in the sequencer harness simulation and in every top-level test. The twins of the
@@ -1728,7 +1855,7 @@ Proof list
      - k-induction, depth 6
      - proved
      - ``s_idle_valid_low``, ``s_idle_holds``, and ``a_idle_valid_low`` in ``mxu_arr`` and
-       ``a_idle_holds`` in ``mxu_pe``
+       ``a_idle_holds`` in ``mxu_pe`` (with the scan enable low)
    * - the idle cycle after the last step of an op that started in view (``c_idle_after_last``)
      - arr stage_cover
      - cover, depth 20
@@ -1840,7 +1967,8 @@ with its old text. We then drew three rows on ``rtl/mxu_arr.sv`` (quotas ``arr c
      - Result
    * - m32
      - test enable of the drain register clock gate tied high, so the register loads every cycle
-     - survived the first run, killed once ``tb_arr`` checked the drain registers
+     - survived the first run, killed once ``tb_arr`` checked the drain registers. The row left
+       the table when the scan enable replaced the constant of its line (DR-25)
    * - m33
      - the two inputs of the drain bus multiplexer swapped
      - does not build, because the operator cut ``pe_out[2*pair][col]`` inside its index. The row
@@ -1928,11 +2056,60 @@ were killed and m28 was waived with its proof. The per-row copies of the gating 
 the draw and changed the spacing of the line of m36 (Verible aligns the assignments of a block), so
 ``dv/mutants/run.sh`` takes a run of blanks as one when it looks for the line of a row.
 
-Some register lines are still not reached. The test enables of the operand clock gates carry the
-text of m32's line, so the draw skips them. The clock enables of those gates and the ``assign``
-lines have no operator. The reset of the op register and the load of the step control copies
-were eligible but not drawn. The per-row copies of the gating enable came after the draw and have
-no mutant either.
+Scan draw
+~~~~~~~~~
+
+After m32 left the table, we held a draw with ``DRAW_LINES`` to the lines that no row reached: the
+test enables of the array and the cell, the reset of the op register, and the loads of the step
+control copies and the gating copies. It needed three changes to ``dv/mutants/draw.sh`` and one
+operator:
+
+- ``DRAW_LINES`` takes several ranges, separated by blanks.
+- A quota takes a fourth field that names the catching test. The ``pe`` quota names ``tb_arr``,
+  because ``tb_fpal`` ties the scan enable of its cell low.
+- The ``arr`` control quota is 6, and a quota of ``pe control 1`` was added.
+- ``tie_low`` was added at the end of ``dv/mutants/operators.txt``. It ties a port connection of one
+  signal name to ``1'b0``.
+
+The three test enables of ``mxu_arr`` have the same text, and a text is drawn only once, so the
+draw took the B operand gate. The table now has 40 rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Class
+     - Fault
+     - Result
+   * - m39
+     - control
+     - the test enable of the B operand clock gates of ``mxu_arr`` tied to ``1'b0``
+     - killed in ``tb_arr`` by the clock count
+   * - m40
+     - control
+     - the op register for ``mxu_res`` resets to all ones
+     - killed in ``tb_arr`` by the assertion ``a_no_store_step``, and with assertions compiled
+       out by the op register check
+   * - m41
+     - control
+     - the step control copies never load
+     - killed in ``tb_arr`` by the step control check
+   * - m42
+     - control
+     - the copies of the gating enable never load
+     - killed in ``tb_arr`` by the gating enable check
+   * - m43
+     - control
+     - the test enable of the accumulator clock gate of ``mxu_pe`` tied to ``1'b0``
+     - killed in ``tb_arr`` by the clock count
+
+We ran the five rows with ``PARALLEL=2 MUTANT_SIZE=4 bash dv/mutants/run.sh build/h_mut m39 m40
+m41 m42 m43``, and all five were killed in 142 s. They have not yet run in a ``.ci/run``.
+
+Some register lines are still reached by no row. The test enables of the A operand gates and of
+the drain gates carry the text of m39's line. The planted faults of ``tb_arr`` (Unit testbenches)
+show that its clock count catches either of them tied to 0. The clock enables of the gates and the
+``assign`` lines have no row either.
 
 Running
 -------
