@@ -82,14 +82,10 @@ export NUM_CORES := $(shell n=$$(nproc); [ $$n -gt $(MXU_CORES) ] && n=$(MXU_COR
 export PRE_FLOORPLAN_TCL  = $(MXU_ROOT)/syn/pnr/reset_false.tcl
 export POST_FLOORPLAN_TCL = $(MXU_ROOT)/syn/pnr/reset_timed.tcl
 
-# HOLD MARGIN
-# The flow repairs hold before detailed routing only. In mxu_res the routed wires took 46 ps
-# from the fast-corner hold of the C row read outputs that the repair had left at +0.2 ps,
-# so that unit repairs to a margin. Signoff still checks against 0 ps.
-MXU_HOLD_MARGIN_mxu_res = 60
-ifneq ($(MXU_HOLD_MARGIN_$(MXU_UNIT)),)
-  export HOLD_SLACK_MARGIN = $(MXU_HOLD_MARGIN_$(MXU_UNIT))
-endif
+# UNIT SETTINGS
+# A setting of one unit alone goes in its own file under syn/pnr/units, which only the digest
+# of that unit covers, so a change there leaves the layout records of the other units current.
+-include $(MXU_ROOT)/syn/pnr/units/$(MXU_UNIT).mk
 
 # PORT CLOCK LATENCY
 # After the clock tree is built, the hook sets the unit's own mean insertion delay on the

@@ -50,6 +50,7 @@ value() {
   sed -n "s/^$1: //p" <<<"$printed"
 }
 files="syn/pnr/config.mk syn/pnr/signoff.tcl"
+[[ -f syn/pnr/units/$unit.mk ]] && files+=" syn/pnr/units/$unit.mk"
 for file in $(value VERILOG_FILES) $(value MXU_UNIT_INCLUDES); do
   files+=" ${file#"$root"/}"
 done
