@@ -95,7 +95,9 @@ gl:
 
 # LAYOUT
 # Unit by unit at a 4x4 array, PNR_JOBS units at once with MXU_CORES cores each: the
-# longest first, and each leaf ahead of the unit that places it.
+# longest first, and each leaf ahead of the unit that places it. A unit whose record in
+# syn/pnr/records matches the tree is not laid out again, and the target fails unless every
+# unit has a passing record that matches.
 PNR_UNITS ?= mxu_ldst:4 mxu_pe:4 mxu_res_lane:4 mxu_arr:4 mxu_res:4 mxu_unpk:4 mxu_seq:4 \
   mxu_trf:4 mxu_csr:4
 PNR_JOBS ?= 3

@@ -38,6 +38,8 @@ move through a 64-byte tagged, out-of-order port to the core's load-store unit.
 - The operands of a step are decoded in mxu_unpk, which has no register, and held in one
   register per A row and per B column in mxu_arr, placed at the middle of its line.
 - Accumulator clock gating of steps that add nothing, switched by CFG, with identical results and timing.
+- A scan enable (`i_scan_en`) from the core's DFT logic that runs every gated clock of the array
+  in scan shift. The functional constraints set it to 0 by case analysis.
 - CSRs (ID, CFG, FFLAGS, RESTART, FAULT_INFO, STATUS) and a C register header in
   include/mxu_regs.h.
 
@@ -64,12 +66,12 @@ run, coverage check, proof task and mutant.
 | make coverage | the runs of make test built with line and user coverage, failing on a failed test, on less than 90% of the lines or branches of rtl/, or on a cover point of the test plan that is neither hit nor waived |
 | make elab | Yosys reads the design at 4x4 and 2x2 and checks for latches, loops, undriven and multiply driven nets |
 | make formal | SymbiYosys proofs on reduced builds (the array at 2x2 and 1x1, the sequencer at two rows), and the same properties as concurrent assertions in Verilator |
-| make mutants | the 36 one-line RTL faults of dv/mutants/mutants.tsv against their unit tests, and the proof of the waived row |
+| make mutants | the 40 one-line RTL faults of dv/mutants/mutants.tsv against their unit tests, and the proof of the waived row |
 | make model | the two Murphi models (needs the Debian package rumur), outside CI |
 | make synth | full-size synthesis for ASAP7 and OpenSTA at the slow corner, outside CI |
-| make pnr | routed layout unit by unit at a 4x4 array in the OpenROAD flow for ASAP7, then make gl, outside CI |
+| make pnr | routed layout unit by unit at a 4x4 array in the OpenROAD flow for ASAP7, of every unit without a current record in syn/pnr/records, then the check of every record and make gl, outside CI |
 | make arr_full | mxu_arr at full size through global routing, with its wire figures, outside CI |
-| make gl | the 4x4 netlist from unknown state in Icarus with one INT8 tile multiply, outside CI |
+| make gl | the 4x4 netlist from unknown state in Icarus with one INT8 tile multiply and the scan enable low, outside CI |
 
 .ci/run calls `make -k -j N --output-sync=target ci`, where N is the number of cores. Lint, elab,
 mutants and the top-level build with coverage start together, and every build, C++ compile, test
