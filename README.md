@@ -92,8 +92,9 @@ these three.
 
 The targets are those of the specification. Each figure names the target that measured it and
 the run in which it did. The last `.ci/run` ran `make ci`, in which `make coverage` runs the tests.
-The last `make synth` ran after the operand registers moved into mxu_arr, on the tree before the
-per-row copies of the gating enable. `make gl` and `make model` ran on this tree.
+The last `make synth` and `make gl` ran on the commit that added the scan enable, before its case
+analysis in syn/mxu.sdc and its assertions, and no synthesized line has changed since. `make model`
+ran on an earlier tree with the same models.
 
 | figure | target | measured | measured by | run |
 |---|---|---|---|---|
@@ -112,8 +113,8 @@ per-row copies of the gating enable. `make gl` and `make model` ran on this tree
 | .ci/run wall time | about 30 minutes | 27 min 33 s, beside the detailed routing of mxu_trf_4 | `.ci/run` | last .ci/run |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` | last make synth |
 | cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops) | `make synth` | last make synth |
-| 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` | this tree |
-| cells, 4x4 netlist | none | 235,015 (32 RAM black boxes) | `make gl` | this tree |
+| 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` | last make gl |
+| cells, 4x4 netlist | none | 227,870 (32 RAM black boxes) | `make gl` | last make gl |
 | Murphi models of the memory port | pass, every rejected rule caught | pass (31,604 and 48,957 states), 9 of 9 rejected rules caught | `make model` | this tree |
 
 That .ci/run, on a clean clone of this tree with an empty HOME, printed 183 passed, 0 failed:
@@ -247,10 +248,16 @@ with the latency, and report.py fails without them.
 - The reset port is a false path during the floorplan repair, because its net has no buffers
   before placement. The exception is removed before the floorplan SDC is written, so every later
   stage times the reset.
+- Each unit reads only the sources under its own top (syn/pnr/config.mk takes them from slang
+  with --depfile-trim), and a setting of one unit alone goes in its own file under
+  syn/pnr/units. The only one is the hold margin of mxu_res (below).
+- The scan enable is set to 0 by case analysis in syn/mxu.sdc, so no path from it is timed
+  (Port timing in the interface document).
 - `make pnr` lays out PNR_JOBS units at once (3 by default), each on at most MXU_CORES cores (4
   by default) and from its own copy of rtl/ and syn/. The default unit list puts the longest run
   first and each leaf before the unit that places it, which starts only when the leaf's run has
-  ended. A leaf left out of the list is taken from its last passed run.
+  ended. A leaf left out of the list is taken from its last passed run in the output folder, and
+  a parent fails unless that run had the leaf inputs of the parent's copy.
 
 A unit passes when every net is routed, the router reports no DRC violation, the worst setup and
 hold slack are 0 ps or more at WC and BC, and every data port has an input or output delay.
@@ -258,6 +265,21 @@ syn/pnr/report.py prints the figures below from the flow's reports and fails on 
 an unparsed line or any missed criterion. The cell count and area leave out fillers and tap cells,
 the port latency is the slow-corner mean insertion delay set after clock tree synthesis (measured)
 or the 100 ps budget (budget), and slacks are in ps.
+
+Layout records. When a unit passes, report.py writes its record to syn/pnr/records (a generated
+file, committed). The record holds the unit's figures and the SHA-256 of every input of the run,
+as syn/pnr/digest.sh lists them: the unit's sources and include files, syn/mxu.sdc,
+syn/pnr/config.mk, the unit's own settings file, every hook that its config names and
+syn/pnr/signoff.tcl, the digest of the leaf's inputs for a parent, every file of the flow's
+scripts, utilities and ASAP7 platform, and the OpenROAD and Yosys programs with the slang plugin.
+The digest of the record is that of the list. `make pnr` lays out only the units whose record is
+missing, differs from the tree or fails, and then `report.py --check` checks every unit's record
+against the tree and fails on a missing record, a changed input or a missed criterion. So a
+complete `make pnr` of a tree is a passing record of every unit with that tree's inputs, over one
+call or several. digest.sh fails when a flow variable or a config setting comes from the
+environment or the make command line, except the unit, the size, the thread count (MXU_CORES)
+and the leaf folder. The thread count is left out of the digest, on the assumption that it does
+not change the layout (Known issues).
 
 The last layout ran the script of `make pnr` (syn/pnr/run.sh) on a copy of the tree of this
 README whose rtl/ and syn/ differ only in one comment line of syn/mxu.sdc. It ran in three calls
@@ -418,9 +440,9 @@ The block has these open items. No test in the suite fails, and the known-issues
   per row of PEs beside the step-control copies, so one flop drives the 16 cells of its row. A
   CSRW of CFG reaches the cells a cycle later than before, in the second cycle after its issue,
   which is still before the first step of any op behind it, and gating never changes a result.
-  The last .ci/run and `make gl` ran with the copies and passed. `make arr_full`, `make synth`
-  and the layout of mxu_arr_4 were not rerun with them, so the full-size layout has no figure for
-  the new enable path, and the figures in Layout are those of the single net.
+  The last .ci/run, `make synth` (without wires) and `make gl` ran with the copies and passed.
+  `make arr_full` and the layout of mxu_arr_4 were not rerun with them, so the full-size layout
+  has no figure for the new enable path, and the figures in Layout are those of the single net.
 - The reference model applies ops in issue order, so it agrees with the unit whichever order a
   faulted op's replay and the ops behind it take. The rule monitor checks that order in every
   top-level test, from the issue of a faulted LOAD or STORE until its replay reports done, and in
@@ -437,8 +459,9 @@ The block has these open items. No test in the suite fails, and the known-issues
   every cell against the gating rule (Clock gate probe in the verification plan), and the other
   top-level tests do not turn the probe on. fp_gating has no step that the rule gates, because
   its zero K-slices fall in step 0 of FP ops, so it can only catch a cell gated wrongly. The
-  probe reads the enable at each gate through the hierarchy, not the gated clock, and the clock
-  gates of the operand and drain registers are seen only by tb_arr. The specification does not
+  probe reads the enable at each gate through the hierarchy, not the gated clock. The gated
+  clocks of the operand and drain registers are counted by tb_arr in every cycle, and at the top
+  level only by scan_idle, with the scan enable high. The specification does not
   say what a NaN or infinity enters the array as, so a step in which such a value meets a
   nonzero operand is not checked. The unit gates those steps.
 - The flow times both corners with one set of constraints, so the port clock carries the
@@ -478,11 +501,17 @@ The block has these open items. No test in the suite fails, and the known-issues
   data holding in an idle cell (part of `f_idle_holds`) has no RTL assertion. Their twins run only
   in the Verilator simulation of the array harness, and the array unit testbench also checks the
   controls after reset.
-- Some register lines of mxu_arr are still reached by no mutant. The test enables of the operand
-  clock gates have the text of m32's line, so the draw skips them, and the clock enables and the
-  assign lines take no operator. The reset of the op register and the load of the step-control
-  copies were eligible but not drawn. The per-row copies of the gating enable came after the draw
-  and have no mutant either.
+- Some register lines of mxu_arr are still reached by no mutant. The three test enables of its
+  clock gates have the same text, so the draw took only the B operand gate (m39), and the A
+  operand and drain gates have no row. Planted copies of both were caught in tb_arr (Mutants in
+  the verification plan). The clock enables and the assign lines take no operator.
+- The functional constraints set the scan enable to 0 by case analysis, so no run times a path
+  from it. Its one net reaches 416 clock gates at full size, and its scan-mode timing (shift, and
+  capture with the enable held) is left to the chip's DFT constraints.
+- No test raises the scan enable while an op is in flight, which the interface leaves undefined,
+  and tb_arr raises it only with the array idle.
+- `make gl` on the tree with the scan enable gave 227,870 cells and 28,334.2 um2, against
+  235,015 and 29,153.7 um2 on the tree before it. We have not looked into why the count fell.
 - The synthesis flop mapping overstates sequential area, and the macro pin polarities of the
   fakeregfile wrapper are assumed from the Liberty file, which has no function.
 - The FP vectors and the reference model share no code. gen_cases.py decodes FP8 with ml-dtypes,
