@@ -115,7 +115,7 @@ ran on an earlier tree with the same models.
 | cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops) | `make synth` | last make synth |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` | last make gl |
 | cells, 4x4 netlist | none | 227,870 (32 RAM black boxes) | `make gl` | last make gl |
-| Murphi models of the memory port | pass, every rejected rule caught | pass (31,604 and 48,957 states), 9 of 9 rejected rules caught | `make model` | this tree |
+| Murphi models of the memory port | pass, every rejected rule caught | pass (31,604 and 48,957 states), 9 of 9 rejected rules caught | `make model` | last make model |
 
 That .ci/run, on a clean clone of this tree with an empty HOME, printed 183 passed, 0 failed:
 lint, elab, the line and branch check, the cover point check, 117 test runs, 26 proof items and
@@ -133,10 +133,11 @@ build in an earlier run.
 their own runs and stand in the block run as timing models. Its first run on the drain design
 missed by 97.0 ps on the lane valid of mxu_res, one gate that drove all 128 lanes from the drain
 flop of mxu_seq. mxu_res now takes the drain a cycle early into one copy of the lane controls per
-row pair. The figures above are from the run after the operand registers moved (1,320 s on three
-jobs), on the tree before the per-row copies of the gating enable, and `make synth` has not run
-since those 16 flops were added. The worst path of the block is still `i_mem_req_ready` into the tag table
-of mxu_ldst. Without wires, the t+1 path into the operand registers has +1,457.3 ps, from the op
+row pair. The figures above are from the run on the commit that added the scan enable (693 s on
+two jobs beside a layout), which has the per-row copies of the gating enable. The same netlists
+timed by hand in OpenSTA with the syn/mxu.sdc of this tree, with its case analysis of the scan
+enable, gave the same worst setup, TNS and hold. The worst path of the block is still
+`i_mem_req_ready` into the tag table of mxu_ldst. Without wires, the t+1 path into the operand registers has +1,457.3 ps, from the op
 register of mxu_trf through the decode of mxu_unpk to an A register of mxu_arr. The dbuf_stream figure is bounded by the port,
 because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1 KiB in 16 cycles.
 
@@ -197,11 +198,10 @@ of blanks as one when it looks for the line of a row.
 
 `make gl` synthesizes the 4x4 top flat for ASAP7 with the RAM wrapper kept as a black box, and runs
 the netlist in Icarus Verilog with the platform's cell models and the behavioural RAM, from unknown
-state. On the RTL of this tree it passed twice. The later run, in the layout copy of `make pnr`
-below, took 6,672 s to synthesize beside five layouts (235,015 cells, 29,153.7 um2) and 31 s and
-29 s to compile and run in Icarus. The netlist left reset with every control output known, its
-LOAD, INT8 MMA and STORE matched the vectors, and it was idle 67 cycles after reset. The earlier
-run, on a quieter machine, gave the same cells and area in 1,391 s.
+state, with the scan enable low. The last run took 970 s to synthesize beside a layout (227,870
+cells, 28,334.2 um2) and 26 s and 25 s to compile and run in Icarus. The netlist left reset with
+every control output known, its LOAD, INT8 MMA and STORE matched the vectors, and it was idle 67
+cycles after reset.
 `make gl GL_STEPS=rtl` runs the same testbench on the RTL in Verilator.
 
 `make model` checks the two Murphi models of the memory-port protocol. It passed on this tree
