@@ -204,9 +204,9 @@ every control output known, its LOAD, INT8 MMA and STORE matched the vectors, an
 cycles after reset.
 `make gl GL_STEPS=rtl` runs the same testbench on the RTL in Verilator.
 
-`make model` checks the two Murphi models of the memory-port protocol. It passed on this tree
-(86 s), with the state counts of the Sizes and results section of the Memory-port protocol models,
-and each of its nine rejected rules gave a counterexample.
+`make model` checks the two Murphi models of the memory-port protocol. It passed on an earlier
+tree with the same models (86 s), with the state counts of the Sizes and results section of the
+Memory-port protocol models, and each of its nine rejected rules gave a counterexample.
 
 ## Layout
 
