@@ -104,28 +104,30 @@ ran on an earlier tree with the same models.
 | back-to-back MMAs on different C tiles, drains reusing the drain registers | every 16 cycles | 16 cycles in every format | `make coverage`, drain_reuse | last .ci/run |
 | tile load bandwidth, LSU latency uniform 4 to 30 cycles | at least 60 B/cycle | 62.4 B/cycle | `make coverage`, load_bw | last .ci/run |
 | double-buffered load and compute loop | none (figure only) | 50.4% array busy, 32.2 B/cycle | `make coverage`, dbuf_stream | last .ci/run |
-| tests | all pass | 117 of 117 (9 unit testbenches in 11 runs, with tb_arr and tb_res also at 2x2, and 106 top-level runs) | `make coverage` | last .ci/run |
-| lines of rtl/ with a coverage point | at least 90% | 100.0% (1,034 of 1,034) with the two listed exclusions | `make coverage` | last .ci/run |
-| branches of rtl/ | at least 90% | 100.0% (352 of 352) with the two listed exclusions | `make coverage` | last .ci/run |
+| tests | all pass | 118 of 118 (9 unit testbenches in 11 runs, with tb_arr and tb_res also at 2x2, and 107 top-level runs) | `make coverage` | last .ci/run |
+| lines of rtl/ with a coverage point | at least 90% | 100.0% (1,036 of 1,036) with the two listed exclusions | `make coverage` | last .ci/run |
+| branches of rtl/ | at least 90% | 100.0% (353 of 353) with the two listed exclusions | `make coverage` | last .ci/run |
 | cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` | last .ci/run |
 | proof tasks and harness simulations | all pass | 26 of 26 (24 tasks, 2 harness simulations) | `make formal` | last .ci/run |
-| mutants | every row killed, at most two waived | 35 killed and 1 waived (m28, proved equivalent) of 36 rows | `make mutants` | last .ci/run |
-| .ci/run wall time | about 30 minutes | 27 min 33 s, beside the detailed routing of mxu_trf_4 | `.ci/run` | last .ci/run |
+| mutants | every row killed, at most two waived | 39 killed and 1 waived (m28, proved equivalent) of 40 rows | `make mutants` | last .ci/run |
+| .ci/run wall time | about 30 minutes | 30 min 44 s, beside three unit layouts | `.ci/run` | last .ci/run |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` | last make synth |
 | cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops) | `make synth` | last make synth |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` | last make gl |
 | cells, 4x4 netlist | none | 227,870 (32 RAM black boxes) | `make gl` | last make gl |
 | Murphi models of the memory port | pass, every rejected rule caught | pass (31,604 and 48,957 states), 9 of 9 rejected rules caught | `make model` | last make model |
 
-That .ci/run, on a clean clone of this tree with an empty HOME, printed 183 passed, 0 failed:
-lint, elab, the line and branch check, the cover point check, 117 test runs, 26 proof items and
-36 mutants. Its Python refused pip installs (an externally managed system Python), so the script
-put numpy and ml-dtypes in a virtual environment under build/. It ran on 8 cores beside the
-detailed routing of mxu_trf_4 (two threads), and it took 27 min 33 s. Its longest step was the
-full-size top-level build with coverage (605 s, against 2,233 s in the run before), which now
-compiles its fast C++ at -O1 and is built before the proofs start. The drain0 and drain1 proofs,
-now in bitwuzla, took 399 s and 398 s (988 s for drain0 in yices in the run before), and the
-mutants 534 s. The checker loops of tb_arr and the row and column loops of tb_res are kept
+That .ci/run, on a clean clone with an empty HOME of the commit that moved the unit settings of
+the layout into syn/pnr/units, printed 188 passed, 0 failed: lint, elab, the line and branch
+check, the cover point check, 118 test runs, 26 proof items and 40 mutants. The later commits
+change only documents, layout records and the hold margin of mxu_res, which no target of
+`make ci` reads. Its Python already had numpy and ml-dtypes, so the script installed nothing.
+It ran on 8 cores beside the layouts of mxu_pe, mxu_res_lane and mxu_unpk_4 and the start of
+mxu_res_4 (up to 7 threads), and it took 30 min 44 s, against 27 min 33 s in the run before
+beside one layout. Its longest step was the full-size top-level build with coverage (894 s,
+against 605 s before, now with the scan register probe), which compiles its fast C++ at -O1 and
+is built before the proofs start. The drain0 and drain1 proofs, in bitwuzla, took 384 s and
+388 s, and the mutants 867 s. The checker loops of tb_arr and the row and column loops of tb_res are kept
 rolled, because unrolled they made one C++ function that took 16 of the 17 minutes of the tb_arr
 build in an earlier run.
 
