@@ -1475,16 +1475,14 @@ Results
 -------
 
 The last ``.ci/run`` (``make ci``, in which ``make coverage`` runs the tests) ran the 9 unit
-testbenches in 11 runs and the 106 top-level runs of the test list at their listed seeds, built
+testbenches in 11 runs and the 107 top-level runs of the test list at their listed seeds, built
 with line and user coverage, on the eight job slots that the targets of ``make ci`` share. Every
-run passed, and the known-issues list is empty. ``dv/scripts/cover_points.py`` read the 106
+run passed, and the known-issues list is empty. ``dv/scripts/cover_points.py`` read the 107
 top-level data files and found 194 bins, of which 192 were hit. The other 2, the E4M3 infinity
 bins of the A and B operands, are waived by the one line of ``dv/tests/cover_waivers.txt``,
 because E4M3 has no infinity. The rule monitor, the reset checks, the clock gate probe and the
-done-report latency check ran in that run. The figures below come from it. The scan phase of
-``tb_arr``, scan_idle and the mutant rows m39 to m43 came after that run and were run on their
-own (Unit testbenches, Scan test and Mutants), not yet in a ``.ci/run``. With scan_idle the test
-list holds 107 top-level runs.
+done-report latency check ran in that run, and so did the scan phase of ``tb_arr``, scan_idle and
+the mutant rows m39 to m43. The figures below come from it.
 
 .. list-table::
    :header-rows: 1
@@ -1511,7 +1509,7 @@ last read it, and it must complete before the next MMA on that tile, so two buff
 near half busy.
 
 The figures above come from ``make coverage`` in the last ``.ci/run``, after the operand registers
-moved into ``mxu_arr`` and the row copies of the gating enable were added, in which all 117 runs
+moved into ``mxu_arr``, the row copies of the gating enable were added and the scan enable came in, in which all 118 runs
 passed, the four reset_mma runs and the cycle comparison of fp_gating among them. At their listed
 seeds, crand_fault_flush, crand_reset and crand_status draw the same configurations and ops as
 before their fault and flush bounds moved into ``crand_test``.
@@ -1619,10 +1617,10 @@ point for the case where no item matches. Expression and toggle coverage are not
      - Measured in the last ``.ci/run``
    * - lines of ``rtl/``
      - at least 90%
-     - 100.0% (1,034 of 1,034) after the two exclusions
+     - 100.0% (1,036 of 1,036) after the two exclusions
    * - branches of ``rtl/``
      - at least 90%
-     - 100.0% (352 of 352) after the two exclusions
+     - 100.0% (353 of 353) after the two exclusions
 
 In the last ``.ci/run`` every file with points was therefore at 100% of lines and branches after
 the exclusions. The two packages have no points. The functions that size the PE tree sit in
@@ -2051,8 +2049,8 @@ after the one-cycle reset of the script, m37 and m38 on the result of the first 
 unmutated bench passes with the same setting. No row survived, so no test was added and no waiver
 was used.
 
-The whole table of 36 rows then ran in the ``make mutants`` of the last ``.ci/run``, and 35 rows
-were killed and m28 was waived with its proof. The per-row copies of the gating enable came after
+The whole table of 36 rows then ran in the ``make mutants`` of the ``.ci/run`` before the scan
+enable, and 35 rows were killed and m28 was waived with its proof. The per-row copies of the gating enable came after
 the draw and changed the spacing of the line of m36 (Verible aligns the assignments of a block), so
 ``dv/mutants/run.sh`` takes a run of blanks as one when it looks for the line of a row.
 
@@ -2103,8 +2101,10 @@ draw took the B operand gate. The table now has 40 rows.
      - the test enable of the accumulator clock gate of ``mxu_pe`` tied to ``1'b0``
      - killed in ``tb_arr`` by the clock count
 
-We ran the five rows with ``PARALLEL=2 MUTANT_SIZE=4 bash dv/mutants/run.sh build/h_mut m39 m40
-m41 m42 m43``, and all five were killed in 142 s. They have not yet run in a ``.ci/run``.
+We first ran the five rows alone with ``PARALLEL=2 MUTANT_SIZE=4 bash dv/mutants/run.sh
+build/mutants m39 m40 m41 m42 m43``, and all five were killed in 142 s. The whole table of 40 rows
+then ran in the ``make mutants`` of the last ``.ci/run``, where 39 rows were killed, m39 to m43
+among them, and m28 was waived with its proof.
 
 Some register lines are still reached by no row. The test enables of the A operand gates and of
 the drain gates carry the text of m39's line. The planted faults of ``tb_arr`` (Unit testbenches)

@@ -143,7 +143,7 @@ enable, gave the same worst setup, TNS and hold. The worst path of the block is 
 register of mxu_trf through the decode of mxu_unpk to an A register of mxu_arr. The dbuf_stream figure is bounded by the port,
 because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1 KiB in 16 cycles.
 
-`make coverage` runs 9 unit testbenches (tb_arr and tb_res at full size and at 2x2) and 106 top-level
+`make coverage` runs 9 unit testbenches (tb_arr and tb_res at full size and at 2x2) and 107 top-level
 runs at fixed seeds from random initial
 state. Thirteen of the top-level runs are constrained-random tests (crand_*), which draw micro-ops,
 tile images and the behaviour of the core and LSU models from classes with constraints. Verilator
