@@ -180,6 +180,11 @@ fi
 # Every unit named must have a passing record with the tree's digest.
 failed=""
 for name in $ran; do
+  if ! flock -n "$out/$name.lock" true; then
+    echo "pnr: $name is still being laid out by another call"
+    failed+=" $name"
+    continue
+  fi
   [[ $(cat "$out/$name/status" 2>/dev/null) == passed ]] || failed+=" $name"
 done
 [ -z "$failed" ] || echo "pnr: flow failed for$failed"
