@@ -16,9 +16,10 @@ broadcast and on that move are in the fourth table. The placement of the full-si
 Full-size array table. The scan enable came last, and its review is in the last table. The last column names the test or run that covers each row. A test on the known-issues list
 beside the test list runs but does not yet pass. A row covered by ``make pnr`` stays open until the
 units that it names pass that run, and the Layout section of the README gives the state of each unit
-and the figures of ``make arr_full``. The last layout there ran the script of ``make pnr`` unit by unit
-and did not complete, so the rows that name it say which units it covered. ``make gl`` passed on
-this tree from unknown state and covers its part of DR-20.
+and the figures of ``make arr_full``. The layout of this tree there ran the script of ``make pnr``
+unit by unit and did not complete, so the rows that name it say which units it covered. ``make gl``
+passed from unknown state on the commit that added the scan enable, whose synthesized RTL is that
+of this tree, and covers its part of DR-20.
 
 First review
 ------------
@@ -109,11 +110,11 @@ First review
      - high
      - The tile file uses 1R1W RAM wrappers mapped to fakeregfile macros. Layout runs unit by unit at
        4x4 (2x2 where needed), and synthesis keeps the PE and the FP lane hierarchical.
-     - the last layout of the README's Layout section (the script of ``make pnr``, unit by unit at
-       4x4), where mxu_pe, mxu_res_lane, mxu_unpk_4, mxu_seq_4 and mxu_csr_4 pass, mxu_res_4
-       routes with no DRC violation but misses fast-corner hold by 45.9 ps, and mxu_arr_4,
-       mxu_trf_4 and mxu_ldst_4 have no figure from it, and ``make synth`` (cell count and slack
-       in the README). The row stays open.
+     - the layout of this tree in the README's Layout section (the script of ``make pnr``, unit by
+       unit at 4x4), where mxu_pe, mxu_res_lane, mxu_unpk_4, mxu_seq_4 and mxu_csr_4 pass with
+       records, mxu_res_4 routes with no DRC violation but misses fast-corner hold by 4.2 ps, and
+       the other units have no record, and ``make synth`` (cell count and slack in the README).
+       The row stays open.
    * - DR-12
      - Proofs at K = 2 with one step an op run a schedule that the 16-step design never runs.
      - medium
@@ -196,9 +197,9 @@ Drain and port-timing review
        The result lanes sit in two halves at opposite edges, and the leaves route no signal above
        M4.
      - - the wiring count in the Floorplan section of the specification
-       - the last layout of the README's Layout section, where mxu_res_4 routed to the end with
-         no DRC violation and no unrouted net, and mxu_arr_4 had no overflow in global routing
-         but has no routed figure, so the row stays open
+       - the layouts of the README's Layout section, where mxu_res_4 routed to the end with no
+         DRC violation and no unrouted net, and mxu_arr_4 had no overflow in global routing in
+         the run before but has no routed figure, so the row stays open
        - ``drain_reuse``, ``reset_beat0`` and ``reset_beat1``
        - the ``tb_arr`` and ``tb_res`` directed drain cases
        - the ``make formal`` tasks drain0, drain1, drainfp0, drainfp1 and drain_cover
@@ -214,13 +215,13 @@ Drain and port-timing review
        budget before clock tree synthesis and the unit's own measured mean insertion delay after
        it, set by a post-CTS hook before the repair. No delay refers to a pin inside a unit.
      - the complete ``make pnr`` of the tree before the operand registers moved (the mxu_ldst_4
-       row of the README's Layout section), where mxu_ldst passes at both corners with no hold
-       buffer and shows its worst input and output paths with their port clock latency. In the
-       last layout mxu_ldst_4 had not finished its detailed routing, and its other units
-       (mxu_seq_4, mxu_csr_4, mxu_unpk_4 and the leaves) pass with the measured latency. There
-       mxu_res_4 misses fast-corner hold by 45.9 ps on outputs whose flops sit on a short branch
-       of its clock tree, against the unit's mean latency (Layout in the README), so one mean
-       latency for a unit with a wide spread of insertion delay stays open.
+       row of the README's Layout section before it), where mxu_ldst passes at both corners with
+       no hold buffer and shows its worst input and output paths with their port clock latency.
+       In the layout of this tree mxu_seq_4, mxu_csr_4, mxu_unpk_4 and the leaves pass with the
+       measured latency. There mxu_res_4 misses fast-corner hold by 4.2 ps, with a hold margin of
+       60 ps for its repair, on outputs whose flops sit on a short branch of its clock tree,
+       against the unit's mean latency (Layout in the README), so one mean latency for a unit
+       with a wide spread of insertion delay stays open.
    * - DR-15
      - Track budget. The first count of the fix took M9 as a routing layer. The stock ASAP7 flow
        routes M2 to M7 at 75% of the tracks, so the 650 drain wires of a column at each edge had
@@ -230,8 +231,8 @@ Drain and port-timing review
        M4 so that M5 and M7 carry the drain. If it did not fit, the drain would carry a narrower
        redundant form in the same two beats, never in fewer.
      - the wiring count in the Floorplan section of the specification, from the LEF pitches and
-       the mxu_pe layout footprint, and the layouts of mxu_arr_4 and mxu_res_4, which have no
-       routed figure in the last layout of the README's Layout section, so the row stays open
+       the mxu_pe layout footprint, and the layouts of mxu_arr_4 and mxu_res_4 in the README's
+       Layout section. mxu_arr_4 has no routed figure, so the row stays open
    * - DR-16
      - The 2x2 proof build has a single row pair. Halves split over rows would put its two rows
        at opposite edges, on one shared bus.
@@ -275,9 +276,9 @@ Operand path
      - The operand registers move from mxu_unpk into mxu_arr, one per A row and per B column,
        placed along their lines. mxu_unpk keeps the decode and has no register. The slot table
        is unchanged.
-     - - mxu_arr_4 in the last layout of the README's Layout section, which has no routed
-         figure (global route +120.1 ps worst setup), and its global route in the run before
-         (B broadcast +644.8 ps)
+     - - mxu_arr_4 in the layouts of the README's Layout section, which have no routed figure
+         (global route +120.1 ps worst setup in the run before the scan enable, and B broadcast
+         +644.8 ps in the one before that)
        - ``make arr_full``, with the t+2 broadcast path
    * - DR-19
      - Cycle t+1 after the move. The RAM read (218 ps), the rotation (about 216 ps) and the
