@@ -111,10 +111,10 @@ First review
      - The tile file uses 1R1W RAM wrappers mapped to fakeregfile macros. Layout runs unit by unit at
        4x4 (2x2 where needed), and synthesis keeps the PE and the FP lane hierarchical.
      - the layout of this tree in the README's Layout section (the script of ``make pnr``, unit by
-       unit at 4x4), where mxu_pe, mxu_res_lane, mxu_unpk_4, mxu_seq_4 and mxu_csr_4 pass with
-       records, mxu_res_4 routes with no DRC violation but misses fast-corner hold by 4.2 ps, and
-       the other units have no record, and ``make synth`` (cell count and slack in the README).
-       The row stays open.
+       unit at 4x4), where mxu_pe, mxu_res_lane, mxu_unpk_4, mxu_seq_4, mxu_csr_4, mxu_trf_4 and
+       mxu_ldst_4 pass with records, mxu_res_4 routes with no DRC violation but misses fast-corner
+       hold by 4.2 ps, and mxu_arr_4 was not laid out, and ``make synth`` (cell count and slack in
+       the README). The row stays open.
    * - DR-12
      - Proofs at K = 2 with one step an op run a schedule that the 16-step design never runs.
      - medium
@@ -217,8 +217,8 @@ Drain and port-timing review
      - the complete ``make pnr`` of the tree before the operand registers moved (the mxu_ldst_4
        row of the README's Layout section before it), where mxu_ldst passes at both corners with
        no hold buffer and shows its worst input and output paths with their port clock latency.
-       In the layout of this tree mxu_seq_4, mxu_csr_4, mxu_unpk_4 and the leaves pass with the
-       measured latency. There mxu_res_4 misses fast-corner hold by 4.2 ps, with a hold margin of
+       In the layout of this tree mxu_ldst_4 passes again with the same figures, and mxu_seq_4,
+       mxu_csr_4, mxu_unpk_4, mxu_trf_4 and the leaves pass with the measured latency. There mxu_res_4 misses fast-corner hold by 4.2 ps, with a hold margin of
        60 ps for its repair, on outputs whose flops sit on a short branch of its clock tree,
        against the unit's mean latency (Layout in the README), so one mean latency for a unit
        with a wide spread of insertion delay stays open.

@@ -283,68 +283,67 @@ environment or the make command line, except the unit, the size, the thread coun
 and the leaf folder. The thread count is left out of the digest, on the assumption that it does
 not change the layout (Known issues).
 
-The last layout ran the script of `make pnr` (syn/pnr/run.sh) on a copy of the tree of this
-README whose rtl/ and syn/ differ only in one comment line of syn/mxu.sdc. It ran in three calls
-of the script into one output folder, so that the longest chain could start at once: mxu_res_lane
-and then mxu_res at MXU_CORES=4, mxu_pe, mxu_unpk, mxu_seq, mxu_csr and then mxu_arr at
-PNR_JOBS=2 and MXU_CORES=2, and mxu_trf and mxu_ldst at PNR_JOBS=2 and MXU_CORES=2.
-syn/pnr/report.py then ran on the folder. Units whose detailed routing would not fit in memory
-beside each other routed one after the other, so a unit about to route was paused (SIGSTOP, its
-memory kept) until the unit ahead of it had ended. mxu_res_4 routed beside the detailed routing
-of the small units mxu_pe, mxu_unpk_4 and mxu_seq_4 and, for its first 15 minutes, of mxu_trf_4,
-which was then paused to the end of it, and mxu_ldst_4 and mxu_arr_4 waited. mxu_trf_4 and
-mxu_ldst_4 were also paused while a .ci/run needed the memory. `make gl` ran in the same copy and passed (Measured results).
-The run is not a complete `make pnr`:
+The layout of this tree ran the script of `make pnr` (syn/pnr/run.sh) in copies of the tree,
+in calls into one output folder: mxu_res_lane and then mxu_res at MXU_CORES=4, mxu_csr, mxu_pe,
+mxu_unpk and mxu_seq one after the other at MXU_CORES=3, and mxu_trf (MXU_CORES=3) and mxu_ldst
+(MXU_CORES=4) in calls of their own. mxu_arr was not laid out, because its detailed routing needs
+about 14 GB, more than was free beside the others, and it is left for a layout of its own.
+`report.py --check` on this tree gives the table below, where a unit without a record gets the
+figures of its last run.
 
-- mxu_res_4 routed to the end with no DRC violation and no unrouted net, and met setup at both
-  corners and hold at the slow corner, but it missed hold at the fast corner by 45.9 ps (below).
-- mxu_arr_4 passed clock tree synthesis and global routing, and was held before its detailed
-  routing, which needs about 14 GB, until mxu_trf_4 and mxu_ldst_4 had ended. It had not started
-  when this tree was closed.
-- mxu_trf_4 and mxu_ldst_4 were in their detailed routing when this tree was closed (mxu_trf_4 in
-  its second pass, mxu_ldst_4 in its first), so they have no figure from this run. The mxu_ldst_4
-  row is from the complete `make pnr` of the tree before the operand registers moved, whose
-  mxu_ldst sources and constraints are the same as here.
+| unit | cells | macros | area (um2) | port latency | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | no delay | record | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| mxu_pe | 7,096 | 0 | 865.3 | 211.1 measured | +624.4 | +104.0 | +1269.9 | +42.0 | 0 | 0 | 0 | current | pass |
+| mxu_res_lane | 6,995 | 0 | 858.8 | 138.7 measured | +277.1 | +81.9 | +1110.5 | +50.3 | 0 | 0 | 0 | current | pass |
+| mxu_unpk_4 | 6,709 | 0 | 650.2 | 100.0 budget | +197.0 | +117.2 | +672.0 | +67.6 | 0 | 0 | 0 | current | pass |
+| mxu_seq_4 | 9,402 | 0 | 1,420.4 | 200.8 measured | +336.8 | +84.6 | +426.5 | +34.4 | 0 | 0 | 0 | current | pass |
+| mxu_csr_4 | 304 | 0 | 40.0 | 85.8 measured | +1469.5 | +54.9 | +1581.9 | +49.4 | 0 | 0 | 0 | current | pass |
+| mxu_res_4 | 20,967 | 8 | 23,776.3 | 455.3 measured | +477.6 | +123.3 | +883.6 | -4.2 | 0 | 0 | 0 | none | fail (BC hold), margin 60 ps |
+| mxu_trf_4 | 12,980 | 32 | 4,452.0 | 254.0 measured | +32.2 | +82.2 | +236.4 | +2.4 | 0 | 0 | 0 | current | pass |
+| mxu_ldst_4 | 30,595 | 0 | 4,246.0 | 296.7 measured | +391.0 | +82.4 | +641.7 | +0.5 | 0 | 0 | 0 | current | pass |
+| mxu_arr_4 | - | 16 | - | - | - | - | - | - | - | - | - | none | not run |
 
-| unit | cells | macros | area (um2) | port latency | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | no delay | result |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| mxu_pe | 7,101 | 0 | 866.7 | 216.4 measured | +603.5 | +105.8 | +1254.8 | +39.2 | 0 | 0 | 0 | pass |
-| mxu_res_lane | 6,995 | 0 | 858.8 | 138.7 measured | +277.1 | +81.9 | +1110.5 | +50.3 | 0 | 0 | 0 | pass |
-| mxu_unpk_4 | 6,709 | 0 | 650.2 | 100.0 budget | +197.0 | +117.2 | +672.0 | +67.6 | 0 | 0 | 0 | pass |
-| mxu_seq_4 | 9,402 | 0 | 1,420.4 | 200.8 measured | +336.8 | +84.6 | +426.5 | +34.4 | 0 | 0 | 0 | pass |
-| mxu_csr_4 | 304 | 0 | 40.0 | 85.8 measured | +1469.5 | +54.9 | +1581.9 | +49.4 | 0 | 0 | 0 | pass |
-| mxu_res_4 | 20,322 | 8 | 23,729.3 | 455.3 measured | +490.3 | +75.3 | +879.1 | -45.9 | 0 | 0 | 0 | fail (BC hold) |
-| mxu_arr_4 | - | 16 | - | 602.3 measured | - | - | - | - | - | - | - | no figure (held before detailed routing at the close) |
-| mxu_trf_4 | - | 32 | - | 254.0 measured | - | - | - | - | - | - | - | no figure (second detailed-routing pass at the close) |
-| mxu_ldst_4 | 30,595 | 0 | 4,246.0 | 296.7 measured | +391.0 | +82.4 | +641.7 | +0.5 | 0 | 0 | 0 | pass (earlier tree) |
+The figures of mxu_res_lane, mxu_unpk_4, mxu_seq_4 and mxu_csr_4 are the same to the digit as in
+the run before, where mxu_unpk_4, mxu_seq_4 and mxu_csr_4 ran at MXU_CORES=2, and those of
+mxu_ldst_4 as in the complete run before the operand registers moved, because their sources did
+not change and the flow is repeatable. The detailed routing of mxu_ldst_4 took 42 min on four
+threads (seven passes, 0 violations at the end), with a peak of 10.5 GB. mxu_pe gained the scan enable on its clock
+gate, and its figures moved a little (7,096 cells against 7,101).
 
-The figures of mxu_pe, mxu_res_lane, mxu_unpk_4, mxu_seq_4 and mxu_csr_4 are the same to the
-digit as in the run before, on the tree before the per-row copies of the gating enable, because
-their sources did not change and the flow is repeatable. In this run mxu_arr_4 has those copies,
-and its global route had no overflow (M5 31.6%, M6 16.1%, M7 3.1%) and a worst setup slack of
-+120.1 ps after the repair that follows it (the flow's global route report).
+mxu_res_4 fast-corner hold. The worst endpoints are the output ports of the C row read data
+(o_crow_rd_data). The port clock carries the unit's mean insertion delay (455.3 ps at WC and
+302.6 ps at BC), and the flops behind these ports take their clock from a short branch (170.5 ps
+at BC for the worst path), so at the fast corner their data must take about 132 ps to reach the
+port. In the run before, the repair after global routing left the worst at +0.2 ps on the
+estimated wires, and after detailed routing it stood at -45.9 ps. We chose a hold margin for the
+repair (syn/pnr/units/mxu_res.mk) over a port latency taken over the port flops alone. The port
+clock stands for the flops of the neighbouring units, and a latency taken from our own port flops
+would hide a skew of 130 ps inside the unit rather than budget it, while a margin costs only hold
+buffers on paths with more than 400 ps of setup slack. We ran it twice:
 
-mxu_res_4 fast-corner hold. The worst endpoint is an output port of the C row read data
-(o_crow_rd_data[75]), and so were the 27 hold endpoints that the repair after global routing
-found. The port clock carries the unit's mean insertion delay (455.3 ps at WC and 302.6 ps at BC
-over 2,216 clock pins), and the flops behind these ports take their clock from a short branch
-(271.5 ps at WC and 169.1 ps at BC for the worst paths), so at the fast corner their data changes
-133 ps before the mean. That repair added 29 buffers and left the worst at +0.2 ps on the
-estimated wires, and after detailed routing it stood at -45.9 ps. The flow repairs no hold after
-detailed routing, and signoff reports only the worst path of each corner. We have not run the fix, which is a hold margin
-for the repair (HOLD_SLACK_MARGIN in syn/pnr/config.mk) or a port latency taken over the flops of
-the ports rather than the whole unit.
+- With a margin of 60 ps the repair after clock tree synthesis left +60.1 ps, the estimate after
+  global routing had -14.0 ps, and its repair (395 buffers on the 116 endpoints below the margin)
+  left +60.0 ps. After detailed routing the worst was -4.2 ps on o_crow_rd_data[56], with DRC 0,
+  no unrouted net and setup met at both corners (the mxu_res_4 row). That run had the margin in
+  syn/pnr/config.mk, before the unit settings moved to syn/pnr/units, with the same flow
+  settings as this tree.
+- With 150 ps the repair after clock tree synthesis stopped at the buffer limit (RSZ-0060, 5,095
+  hold buffers, the worst stuck at +40.4 ps), because the hold-mux loop of every C read flop
+  then needs buffers too. The run has no figure, and the margin went back to 60 ps.
+
+So the hold of mxu_res_4 is a miss after two attempts, with -4.2 ps at BC as its best figure
+(Known issues).
 
 - The mxu_pe abstract is 51.05 um square and blocks M1 to M4 only. The mxu_res_lane abstract is
   51.5 um square.
 - mxu_unpk_4 has no register, so its port clock keeps the 100 ps budget. Its decode takes 853 ps
   of the 1,050 ps that the budget gives it.
-- mxu_trf_4 with the decode-cycle budget: in this run and the one before, its global route had no
-  overflow and +6.7 ps WC setup after its repair, and in the run before +19.0 ps WC hold. The first run with these budgets,
-  at 450 ps for the unit, missed by 23.5 ps on the RAM-to-slice path (218 ps RAM, 228 ps rotation
-  and buffer, RAM clock 28 ps after the mean), and the budget became 500 ps. Its detailed routing
-  is slow (32 minutes for the first pass and 36 for the second, with 5,485 and 824 violations
-  after them, in the run before), and none of its three runs has reached its end.
+- mxu_trf_4 with the decode-cycle budget: the first run with these budgets, at 450 ps for the
+  unit, missed by 23.5 ps on the RAM-to-slice path (218 ps RAM, 228 ps rotation and buffer, RAM
+  clock 28 ps after the mean), and the budget became 500 ps. Three runs after that did not reach
+  the end of their detailed routing, and the run on this tree is the first that did: 29 min on
+  three threads, in seven passes (5,485, 824, 625, 19, 3, 3 and 0 violations), with a peak of
+  5.9 GB.
 - mxu_arr_4 with the operand registers moved in: the first run stopped in global routing on
   "no access point" for the i_b pins of the cells in columns 1 and 2, because the grid placed them
   off the M3 track pitch (the grid now steps by 0.108 um across and 2.16 um up). In the second,
@@ -355,8 +354,10 @@ the ports rather than the whole unit.
   the unit (port to register) +609.7 ps. Its detailed routing was stopped at 20% of the first
   pass at 7.8 GB, for fear of the memory (below).
 - mxu_res_4 places its lanes in rows at two edges with a band for the C tiles (242 x 157 um
-  against 245 x 245 um before). Its detailed routing took 1 h 19 min on four threads, in five
-  passes (4,906, 696, 403, 9 and 0 violations), with a peak of 10.8 GB.
+  against 245 x 245 um before). Its detailed routing took 1 h 19 min on four threads in the run
+  before, in five passes (4,906, 696, 403, 9 and 0 violations), with a peak of 10.8 GB. With the
+  hold margin of 60 ps it took 38 min on four threads (4,806, 639, 373, 6 and 0 violations),
+  with a peak of 11.1 GB, and the whole unit 52 min.
 
 Detailed routing memory. The router cuts the die into clips of 7 x 7 global-routing cells (4 um
 square) and routes them in four checkerboard groups. A clip that has been routed keeps its working
@@ -423,16 +424,19 @@ in three attempts. It is a miss, with the placement figures above as its best.
 The block has these open items. No test in the suite fails, and the known-issues test list is empty.
 
 - No complete `make pnr` has passed, so the block is not released and the VERSION field of the ID
-  register reads 0x01. The last layout (Layout) passed mxu_pe, mxu_res_lane, mxu_unpk_4, mxu_seq_4
-  and mxu_csr_4. mxu_res_4 routed to the end, with no DRC violation, and met setup at both corners,
-  but it misses hold at the fast corner by 45.9 ps on the C row read outputs, where the hold
-  repair left no margin for the routed wires. That is its best figure in four runs, after two
-  that were stopped in detailed routing for their memory, a fix of the cause in the floorplan,
-  and one that the machine's shutdown cut in its third pass. mxu_arr_4, mxu_trf_4 and mxu_ldst_4
-  have no figure from the last run, because their detailed routing could not run beside
-  mxu_res_4 and had not ended when this tree was closed. From the times of this run we estimate
-  six to eight hours for a complete run on this machine, with mxu_res_4, mxu_arr_4 and mxu_ldst_4
-  routing one after the other.
+  register reads 0x01. syn/pnr/records holds passing records of this tree for mxu_pe,
+  mxu_res_lane, mxu_unpk_4, mxu_seq_4, mxu_csr_4, mxu_trf_4 and mxu_ldst_4 (Layout). mxu_res_4
+  routes with no DRC violation and meets setup at both corners, but it misses hold at the fast
+  corner by
+  4.2 ps on the C row read outputs with a hold margin of 60 ps, and a margin of 150 ps stopped
+  its clock tree synthesis at the buffer limit. That is a miss after two attempts at its hold,
+  with -4.2 ps as its best figure. A fix that would reach only those outputs (a longer minimum
+  path on the ports alone, or a balanced branch for their flops) has not been tried.
+  mxu_arr_4 has no record, because it was not laid out on this tree (Layout). From the times of
+  this layout we estimate about two hours for mxu_pe and mxu_arr_4 alone on this machine.
+- A record leaves the thread count (MXU_CORES) out of its digest, on the assumption that the
+  thread count does not change a layout. mxu_unpk_4, mxu_seq_4 and mxu_csr_4 gave the same
+  figures to the digit at two and three threads, and no run has checked other units.
 - The full-size layout of mxu_arr (`make arr_full`) has figures only from placement. Its clock
   tree repair did not end, and its global route still had overflow when it was stopped, so the
   specification's t+1 and t+2 budgets use placement parasitics and leave out clock skew.
