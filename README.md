@@ -434,6 +434,8 @@ The block has these open items. No test in the suite fails, and the known-issues
   path on the ports alone, or a balanced branch for their flops) has not been tried.
   mxu_arr_4 has no record, because it was not laid out on this tree (Layout). From the times of
   this layout we estimate about two hours for mxu_pe and mxu_arr_4 alone on this machine.
+- The digest of a record covers its input lines, not its figure lines, so a figure edited by hand
+  is not detected. report.py rejects a repeated figure and one that is not a number.
 - A record leaves the thread count (MXU_CORES) out of its digest, on the assumption that the
   thread count does not change a layout. mxu_unpk_4, mxu_seq_4 and mxu_csr_4 gave the same
   figures to the digit at two and three threads, and no run has checked other units.
