@@ -40,9 +40,9 @@ done
 # UNIT INPUTS
 # The unit's sources, include files and hooks as its config names them, the constraints and
 # the config. A file of the flow itself is covered by the flow lines below.
-variables=(VERILOG_FILES MXU_UNIT_INCLUDES PDN_TCL MACRO_PLACEMENT_TCL POST_CTS_TCL
-  PRE_IO_PLACEMENT_TCL POST_GLOBAL_PLACE_TCL PRE_FLOORPLAN_TCL POST_FLOORPLAN_TCL SDC_FILE
-  OPENROAD_EXE YOSYS_EXE)
+hooks=(PDN_TCL MACRO_PLACEMENT_TCL POST_CTS_TCL PRE_IO_PLACEMENT_TCL POST_GLOBAL_PLACE_TCL
+  PRE_FLOORPLAN_TCL POST_FLOORPLAN_TCL SDC_FILE)
+variables=(VERILOG_FILES MXU_UNIT_INCLUDES "${hooks[@]}" OPENROAD_EXE YOSYS_EXE)
 printed=$(env -u MAKEFLAGS make -s -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
   MXU_UNIT="$unit" MXU_SIZE="$size" "${variables[@]/#/print-}" 2>&1) ||
   fail "the config of $unit does not load"
@@ -54,7 +54,7 @@ files="syn/pnr/config.mk syn/pnr/signoff.tcl"
 for file in $(value VERILOG_FILES) $(value MXU_UNIT_INCLUDES); do
   files+=" ${file#"$root"/}"
 done
-for file in $(for name in "${variables[@]:2:8}"; do value "$name"; done); do
+for file in $(for name in "${hooks[@]}"; do value "$name"; done); do
   case $file in
     "$root"/*) files+=" ${file#"$root"/}" ;;
     "$FLOW_HOME"/*) ;;

@@ -3,17 +3,23 @@ set -uo pipefail
 
 out=$(realpath -m "$1")
 shift
+mkdir -p "$out"
 jobs_max=${PNR_JOBS:-1}
 flow_make() {
   make -C "$FLOW_HOME" DESIGN_CONFIG="$src/syn/pnr/config.mk" WORK_HOME="$work" \
     MXU_UNIT="$unit" MXU_SIZE="$size" MXU_MACRO_HOME="$out" MXU_CORES="${MXU_CORES:-4}" "$@"
 }
 
+is_leaf() {
+  [[ $1 == mxu_pe || $1 == mxu_res_lane ]]
+}
+
 run_name() {
-  case $1 in
-    mxu_pe | mxu_res_lane) echo "$1" ;;
-    *) echo "${1}_$2" ;;
-  esac
+  if is_leaf "$1"; then
+    echo "$1"
+  else
+    echo "${1}_$2"
+  fi
 }
 
 leaf_of() {
@@ -36,7 +42,6 @@ run_unit() {
   name=$(run_name "$unit" "$size")
   work=$out/$name
   src=$work/src
-  mkdir -p "$out"
   exec 9> "$out/$name.lock"
   if ! flock -n 9; then
     echo "pnr: $name is being laid out by another call into $out"
@@ -66,7 +71,7 @@ run_unit() {
   fi
 
   echo "pnr: $name started $(date '+%T')"
-  if [[ -n ${PNR_STOP:-} && -z $(leaf_of_parent "$unit") ]]; then
+  if [[ -n ${PNR_STOP:-} ]] && ! is_leaf "$unit"; then
     # A partial run ends at global routing and reports the array's wires.
     if flow_make grt > "$work/flow.log" 2>&1 &&
       flow_make run RUN_SCRIPT="$src/syn/pnr/arr_report.tcl" RUN_LOG_NAME_STEM=5_arr_report \
@@ -81,8 +86,7 @@ run_unit() {
   if flow_make finish > "$work/flow.log" 2>&1 &&
     flow_make run RUN_SCRIPT="$src/syn/pnr/signoff.tcl" RUN_LOG_NAME_STEM=7_signoff \
       > "$work/signoff.log" 2>&1 &&
-    { [[ -z $(leaf_of_parent "$unit") ]] ||
-      flow_make generate_abstract > "$work/abstract.log" 2>&1; }; then
+    { ! is_leaf "$unit" || flow_make generate_abstract > "$work/abstract.log" 2>&1; }; then
     echo "pnr: $name finished $(date '+%T')"
     echo passed > "$work/status"
     # The record is written as soon as the unit ends, so that a call cut short keeps it.
@@ -92,13 +96,6 @@ run_unit() {
     echo "pnr: $name failed $(date '+%T'), see $work"
     echo failed > "$work/status"
   fi
-}
-
-leaf_of_parent() {
-  case $1 in
-    mxu_pe) echo mxu_arr ;;
-    mxu_res_lane) echo mxu_res ;;
-  esac
 }
 
 # CURRENT RECORDS
@@ -118,7 +115,8 @@ for spec in "$@"; do
   fi
   digest_of[$name]=$(sha256sum <<<"$inputs" | cut -d ' ' -f 1)
   run_of[$name]=1
-  if [[ -z ${PNR_STOP:-} ]] && python3 syn/pnr/report.py --check "$name" > /dev/null; then
+  if [[ -z ${PNR_STOP:-} ]] &&
+    python3 syn/pnr/report.py --check "$name" --inputs <(printf '%s\n' "$inputs") > /dev/null; then
     run_of[$name]=0
   fi
 done
@@ -168,7 +166,7 @@ wait
 if [[ -n ${PNR_STOP:-} ]]; then
   status=0
   for name in $ran; do
-    if [[ -n $(leaf_of_parent "$name") ]]; then
+    if is_leaf "$name"; then
       [[ $(cat "$out/$name/status" 2>/dev/null) == passed ]] || status=1
     else
       cat "$out/$name/reports/asap7/$name/base/5_arr_report.txt" 2>/dev/null || status=1
