@@ -1,1 +1,2 @@
+rtl/mxu_version_pkg.sv
 rtl/mxu_csr.sv

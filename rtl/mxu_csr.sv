@@ -1,6 +1,6 @@
 // Control and status registers of the matrix unit.
 module mxu_csr
-  import mxu_pkg::*;
+  import mxu_pkg::*, mxu_version_pkg::*;
 #(
     // The parameters shadow the package sizes so that reduced arrays report their own.
     /* verilator lint_off VARHIDDEN */

@@ -275,8 +275,6 @@ package mxu_pkg;
   localparam int STATUS_BUSY_BIT = 4;
   localparam int STATUS_FREEZE_BIT = 5;
 
-  localparam logic [7:0] ID_VERSION = 8'h01;
-
   localparam logic [31:0] FP32_QNAN = 32'h7FC0_0000;
 
   /* verilator lint_on UNUSEDPARAM */

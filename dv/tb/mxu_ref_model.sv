@@ -1,6 +1,6 @@
 // Transaction-level reference model of the tiles, memory and registers.
 package mxu_ref_pkg;
-  import mxu_pkg::*;
+  import mxu_pkg::*, mxu_version_pkg::*;
 
   localparam int WORDS = ROW_W / WORD_W;  // accumulator words in a C row
   localparam int FIRST_C_TILE = int'(TILE_C0);

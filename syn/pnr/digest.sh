@@ -26,22 +26,23 @@ done
 # The config decides every setting of the flow, so a flow variable or a config knob set from
 # the environment or the make command line would lay out something that the digest does not
 # describe. Only the unit, the size, the thread count and the leaf folder may come from there.
-flow_variables=$(grep -E '^[A-Z][A-Z0-9_]+:$' "$FLOW_HOME/scripts/variables.yaml" | tr -d ':')
+flow_variables=$(grep -E '^[A-Z][A-Z0-9_]+:$' "$FLOW_HOME/scripts/variables.yaml")
 for name in $(compgen -e) $(tr ' ' '\n' <<<"${MAKEFLAGS:-}" | sed -n 's/^\([A-Za-z_][A-Za-z0-9_]*\)=.*/\1/p'); do
   case $name in
     MXU_UNIT | MXU_SIZE | MXU_CORES | MXU_MACRO_HOME | NUM_CORES) continue ;;
     MXU_*) fail "$name is set outside the config" ;;
   esac
-  if grep -qx "$name" <<<"$flow_variables"; then
+  if grep -qx "$name:" <<<"$flow_variables"; then
     fail "flow variable $name is set outside the config"
   fi
 done
 
 # UNIT INPUTS
 # The unit's sources, include files and hooks as its config names them, the constraints and
-# the config. A file of the flow itself is covered by the flow lines below.
-hooks=(PDN_TCL MACRO_PLACEMENT_TCL POST_CTS_TCL PRE_IO_PLACEMENT_TCL POST_GLOBAL_PLACE_TCL
-  PRE_FLOORPLAN_TCL POST_FLOORPLAN_TCL SDC_FILE)
+# the config. Every hook variable of the flow is read, so a hook that a unit's settings file
+# adds is covered too. A file of the flow itself is covered by the flow lines below.
+mapfile -t hooks < <(grep -E '^[A-Z][A-Z0-9_]+_TCL:$' <<<"$flow_variables" | tr -d ':')
+hooks+=(SDC_FILE)
 variables=(VERILOG_FILES MXU_UNIT_INCLUDES "${hooks[@]}" OPENROAD_EXE YOSYS_EXE)
 printed=$(env -u MAKEFLAGS make -s -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
   MXU_UNIT="$unit" MXU_SIZE="$size" "${variables[@]/#/print-}" 2>&1) ||

@@ -1,6 +1,6 @@
 // Checks the software register header against the package and the reset values of mxu_csr.
 module tb_regs;
-  import mxu_pkg::*;
+  import mxu_pkg::*, mxu_version_pkg::*;
 
   import "DPI-C" function int mxu_header_value(
     input string name,
