@@ -63,7 +63,8 @@ Units
      - CFG, FFLAGS, RESTART, FAULT_INFO, STATUS and ID
 
 Shared types live in ``mxu_pkg``. The operand encoding between mxu_unpk and mxu_arr lives in
-``mxu_dp_pkg``. RAMs and clock gates sit behind the wrappers ``mxu_ram_1r1w`` and
+``mxu_dp_pkg``, and the release number of the ID register in ``mxu_version_pkg``, which only
+mxu_csr reads, so that a new release changes the layout inputs of no other unit. RAMs and clock gates sit behind the wrappers ``mxu_ram_1r1w`` and
 ``mxu_clkgate``.
 
 Array pipeline and slots

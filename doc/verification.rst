@@ -1304,8 +1304,8 @@ with a row pair, and its result stage has one empty half.
      - the generated MMA vectors and the register map
    * - ``tb_regs``
      - ``mxu_csr``
-     - ``mxu_pkg`` for every field of the register header, and the header for the values read
-       after reset
+     - ``mxu_pkg`` and ``mxu_version_pkg`` for every field of the register header, and the
+       header for the values read after reset
 
 The four MMA vector files in ``dv/tests/cases`` (``mma_int8.txt``, ``mma_int4.txt``,
 ``mma_e4m3.txt`` and ``mma_e5m2.txt``) are written by ``dv/scripts/gen_cases.py``, and the

@@ -1,17 +1,23 @@
-# Wire figures of mxu_arr after global routing: slack, congestion and the broadcast and drain paths.
+# Wire figures of mxu_arr after global or detailed routing: slack, congestion, and the broadcast,
+# drain and gating-enable paths.
 source $::env(SCRIPTS_DIR)/load.tcl
 
 # STAGE
 # By default the report reads the flow's global route, after clock tree synthesis. With
-# ARR_REPORT_STAGE=place it global-routes the placed design itself with ideal clocks, for a
-# run whose clock tree repair does not end in reasonable time, and with
+# ARR_REPORT_STAGE=final it reads the routed design with its extracted parasitics, as the
+# signoff does. With ARR_REPORT_STAGE=place it global-routes the placed design itself with
+# ideal clocks, for a run whose clock tree repair does not end in reasonable time, and with
 # ARR_REPORT_STAGE=placement it times the placed design on placement parasitics, with no
 # congestion figures.
 set stage [expr { [info exists ::env(ARR_REPORT_STAGE)] ? $::env(ARR_REPORT_STAGE) : "grt" }]
-if { $stage ni {grt place placement} } {
+if { $stage ni {grt final place placement} } {
   error "arr_report: unknown stage $stage"
 }
-if { $stage eq "grt" } {
+if { $stage eq "final" } {
+  load_design 6_final.odb 6_final.sdc
+  set_propagated_clock [all_clocks]
+  set route_log $::env(LOG_DIR)/5_1_grt.log
+} elseif { $stage eq "grt" } {
   load_design 5_1_grt.odb 5_1_grt.sdc
   set_propagated_clock [all_clocks]
   set route_log $::env(LOG_DIR)/5_1_grt.log
@@ -24,7 +30,13 @@ if { $stage eq "grt" } {
     set route_log $::env(LOG_DIR)/$::env(RUN_LOG_NAME_STEM).log
   }
 }
-estimate_parasitics [expr { $route_log eq "" ? "-placement" : "-global_routing" }]
+set parasitics [dict get {final extracted grt global-route place global-route
+  placement placement} $stage]
+if { $stage eq "final" } {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+} else {
+  estimate_parasitics [expr { $route_log eq "" ? "-placement" : "-global_routing" }]
+}
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -141,7 +153,7 @@ set pe_a [get_pins -quiet g_row*u_pe/i_a*]
 # Synthesis names each operand flop after its bit of b_opnd or a_opnd.
 set b_regs [get_cells -quiet b_opnd*]
 set a_regs [get_cells -quiet a_opnd*]
-puts $out "paths (WC, [expr { $stage eq "placement" ? "placement" : "global-route" }] parasitics)"
+puts $out "paths (WC, $parasitics parasitics)"
 if { [llength $b_regs] == 0 || [llength $a_regs] == 0 } {
   error "arr_report: no operand register in the array"
 }
@@ -150,4 +162,15 @@ report_group $out $paths_file "t+1 arr part, A" [list -from [get_ports i_a_opnd*
 report_group $out $paths_file "t+2 broadcast, B" [list -from $b_regs -to $pe_b]
 report_group $out $paths_file "t+2 broadcast, A" [list -from $a_regs -to $pe_a]
 report_group $out $paths_file "drain to the mxu_res port" [list -to [get_ports o_drain_bus*]]
+
+# The CFG gating enable enters from the mxu_csr flop, is copied once per row, and each copy
+# reaches the clock gate of every cell in its row through the cell's i_gate_en pin.
+set gate_copies [get_cells -quiet g_row_ctl*gate_en_r*]
+if { [llength $gate_copies] == 0 } {
+  error "arr_report: no row copy of the gating enable"
+}
+report_group $out $paths_file "gating enable, port to row copy" \
+  [list -from [get_ports i_gate_en] -to $gate_copies]
+report_group $out $paths_file "gating enable, row copy to cell" \
+  [list -from $gate_copies -to [get_pins -quiet g_row*u_pe/i_gate_en]]
 close $out
