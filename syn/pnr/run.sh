@@ -92,6 +92,19 @@ run_unit() {
     # The record is written as soon as the unit ends, so that a call cut short keeps it.
     python3 syn/pnr/report.py --record "$out" "$name" > "$work/record.md" ||
       echo "pnr: $name missed a criterion, no record"
+    # Figures beside the record: the worst hold after each stage, and the array's paths.
+    for stage in cts grt final; do
+      flow_make run RUN_SCRIPT="$src/syn/pnr/stage_hold.tcl" RUN_LOG_NAME_STEM="8_hold_$stage" \
+        HOLD_STAGE="$stage" >> "$work/hold.log" 2>&1 || echo "pnr: $name has no hold figure after $stage"
+    done
+    if [[ $unit == mxu_arr ]]; then
+      for stage in grt final; do
+        flow_make run RUN_SCRIPT="$src/syn/pnr/arr_report.tcl" RUN_LOG_NAME_STEM="8_arr_$stage" \
+          ARR_REPORT_STAGE="$stage" >> "$work/report.log" 2>&1 &&
+          cp "$work/reports/asap7/$name/base/5_arr_report.txt" "$work/arr_report_$stage.txt" ||
+          echo "pnr: $name has no array report after $stage"
+      done
+    fi
   else
     echo "pnr: $name failed $(date '+%T'), see $work"
     echo failed > "$work/status"

@@ -1,0 +1,38 @@
+# Worst hold slack of one stage of a unit's layout, at each corner, with its endpoint.
+source $::env(SCRIPTS_DIR)/load.tcl
+
+# STAGE
+# HOLD_STAGE names the database: cts after the repair of syn/pnr/port_latency.tcl, grt after
+# the repair of global routing, final after detailed routing with extracted parasitics.
+set stage $::env(HOLD_STAGE)
+switch -- $stage {
+  cts {
+    load_design 4_1_cts.odb 4_cts.sdc
+    estimate_parasitics -placement
+  }
+  grt {
+    load_design 5_1_grt.odb 5_1_grt.sdc
+    estimate_parasitics -global_routing
+  }
+  final {
+    load_design 6_final.odb 6_final.sdc
+    read_spef $::env(RESULTS_DIR)/6_final.spef
+  }
+  default {
+    error "stage_hold: unknown stage $stage"
+  }
+}
+set_propagated_clock [all_clocks]
+
+# SLACK
+set out [open $::env(REPORTS_DIR)/8_hold_$stage.txt w]
+foreach corner $::env(CORNERS) {
+  set ends [find_timing_paths -path_delay min -scenes $corner -group_path_count 1]
+  if { [llength $ends] == 0 } {
+    error "stage_hold: no hold path at $corner"
+  }
+  set end [lindex $ends 0]
+  puts $out [format "%s %s hold %.1f ps at %s" $stage $corner [expr { 1e12 * [$end slack] }] \
+    [get_full_name [[$end path] pin]]]
+}
+close $out
