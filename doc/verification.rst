@@ -689,6 +689,21 @@ table, and a name that is not in it, or that builds a test of another name, fail
      - every gated register of the array loads its D input on one edge of its gated clock at
        every scan edge (scan register probe), the outputs held and ``o_idle`` high through each
        window, and exact results after it (DR-24)
+   * - fast_lsu
+     - every LSU response, the preload included, 1 to 3 cycles after its request: seven LOADs
+       into a C right behind an MMA or chain on it (all four formats, first rows 0, 8 and 15),
+       at each latency a LOAD into the A tile of an MMA, a one-row LOAD with its reader behind
+       it, two LOADs into one tile, a STORE then a LOAD of the same rows, six one-row LOADs in a
+       row and a LOAD and a STORE faulting on row 0, then two drawn streams of 120 ops, the
+       second with faults and flushes
+     - every C row against the loaded image and the model, tag and context reuse at the
+       shortest latencies, and latencies 1, 2 and 3 all seen and no other
+   * - addr_bits
+     - twelve fixed shapes (odd bases, strides of 1, -1, 2^31, 2^32 +/- 64, 2^40 and 2^63, rows
+       crossing 2^47 and wrapping past 2^64) and three batches of 12 random 64-bit shapes, each
+       batch loading every tile and storing it 1 GiB higher
+     - the stored bytes against rows at base + r x stride modulo 2^64, a later row and a later
+       STORE winning, and every request address
 
 Every drain test checks its C tiles against the reference model and first requires that the
 model knows every word it compares.

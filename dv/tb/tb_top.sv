@@ -18,6 +18,7 @@ module tb_top;
   import mxu_tb_hazard_tests_pkg::*;
   import mxu_tb_meet_port_tests_pkg::*;
   import mxu_tb_scan_tests_pkg::*;
+  import mxu_tb_lsu_edge_tests_pkg::*;
 
 
   logic clk = 1'b0;
@@ -382,6 +383,8 @@ module tb_top;
         return t;
       end
       "scan_idle": return mxu_tb_maker#(scan_idle_test)::make(env);
+      "fast_lsu": return mxu_tb_maker#(fast_lsu_test)::make(env);
+      "addr_bits": return mxu_tb_maker#(addr_bits_test)::make(env);
       default: return null;
     endcase
   endfunction
