@@ -7,7 +7,11 @@ source $::env(SCRIPTS_DIR)/load.tcl
 set stage $::env(HOLD_STAGE)
 switch -- $stage {
   cts {
+    # A unit's hook before clock tree synthesis may set the clock wire estimate of the stage.
     load_design 4_1_cts.odb 4_cts.sdc
+    if { [env_var_exists_and_non_empty PRE_CTS_TCL] } {
+      source $::env(PRE_CTS_TCL)
+    }
     estimate_parasitics -placement
   }
   grt {
