@@ -704,6 +704,16 @@ table, and a name that is not in it, or that builds a test of another name, fail
        batch loading every tile and storing it 1 GiB higher
      - the stored bytes against rows at base + r x stride modulo 2^64, a later row and a later
        STORE winning, and every request address
+   * - csr_map
+     - after one LOAD fault (tile 3, row 6, cause 5), CSRW of 0xA5C369E5 and then of its
+       complement to every address from 0x000 to 0xFFF, each followed by a CSRR of that address.
+       The unlisted addresses go in blocks of 64, with CFG and FFLAGS set to the complement of
+       the value before each block and all six registers read after it. The registers of the
+       table come last, one at a time, with all six read after every write
+     - every read against the model and against the register table: 0 at an unlisted address,
+       ID at 0x04101001, CFG and FFLAGS as their own last write left them, RESTART and
+       FAULT_INFO from the trap, STATUS with busy and its count, and every address written and
+       read twice
 
 Every drain test checks its C tiles against the reference model and first requires that the
 model knows every word it compares.
