@@ -54,7 +54,7 @@ Core side
    * - ``o_idle``
      - out
      - logic
-     - queue empty and nothing in flight
+     - no op queued or in flight and no trap pending (Issue and completion)
    * - ``i_scan_en``
      - in
      - logic
@@ -243,9 +243,44 @@ destination or C) take effect in program order. Independent ops overlap.
 - CSRR and CSRW issue only when every older op is complete, so a CSRR of FFLAGS sees the flags of every
   older MMA, and an MMA behind a CSRW of CFG uses the new value. An MMA is complete in its t+22, so a
   CSR op behind it issues no earlier than that.
-- ``o_idle`` is high when the queue is empty and nothing is in flight: no array op, no memory op and
-  no pending trap. Once the trap has pulsed, the trap is no longer pending, so ``o_idle`` can be high
-  while the fault freeze waits for the core's flush.
+
+``o_idle`` comes from a register. It is high in a cycle exactly when, in that cycle, no op is queued
+or in flight and no trap is pending. An op accepted in cycle a is queued from a+1 until the cycle
+before its issue cycle t, which is a+2 at the earliest, and it is in flight in the cycles that the
+table gives. An op accepted by an idle block therefore takes ``o_idle`` low in a+1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - In flight
+     - ``o_idle`` can be high from
+   * - MMA, every format, chained or not
+     - t .. t+21
+     - t+22
+   * - ZERO, CSRW, reserved op
+     - t
+     - t+1
+   * - READC, CSRR
+     - t and the result cycle t+1
+     - t+2
+   * - LOAD, STORE
+     - t .. d, where d is its ``o_done`` cycle
+     - d+1
+   * - LOAD or STORE with a faulted row
+     - t .. p, where p is the trap pulse
+     - p+1
+
+A fault response makes the trap pending, and the pending trap holds ``o_idle`` low after the last
+``o_done`` report until the trap pulse, which comes two cycles after that report at the earliest.
+Note that ``o_idle`` is high from p+1 when the queue is empty, although the freeze lasts until the
+core's flush after the trap and no op issues before it. Ops in the queue at the trap, or accepted
+after it, wait out the freeze, so in that case ``o_idle`` stays low until the cycle after that flush.
+
+A flush in cycle f discards the queue and the op selected in f, so in f+1 ``o_idle`` follows only
+the ops issued in f or earlier. An op offered together with a flush is not accepted and leaves
+``o_idle`` unchanged. ``o_idle`` does not follow ``i_mem_idle``, so after a reset it can be high
+while the LSU still holds a request from before the reset.
 
 Where requests meet on one address or resource
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
