@@ -31,12 +31,21 @@ set_propagated_clock [all_clocks]
 # SLACK
 set out [open $::env(REPORTS_DIR)/8_hold_$stage.txt w]
 foreach corner $::env(CORNERS) {
-  set ends [find_timing_paths -path_delay min -scenes $corner -group_path_count 1]
-  if { [llength $ends] == 0 } {
+  # The timer gives the worst path of each path group, so the worst of those is taken.
+  set worst ""
+  foreach end [find_timing_paths -path_delay min -scenes $corner -group_path_count 1] {
+    set slack [$end slack]
+    if { $worst eq "" || $slack < $worst } {
+      set worst $slack
+      set pin [get_full_name [[$end path] pin]]
+    }
+  }
+  if { $worst eq "" } {
     error "stage_hold: no hold path at $corner"
   }
-  set end [lindex $ends 0]
-  puts $out [format "%s %s hold %.1f ps at %s" $stage $corner [expr { 1e12 * [$end slack] }] \
-    [get_full_name [[$end path] pin]]]
+  if { abs($worst - [sta::worst_slack_scene [sta::find_scene $corner] min]) > 1e-13 } {
+    error "stage_hold: the worst path of the groups is not the worst hold slack at $corner"
+  }
+  puts $out [format "%s %s hold %.1f ps at %s" $stage $corner [expr { 1e12 * $worst }] $pin]
 }
 close $out
