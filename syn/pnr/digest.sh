@@ -26,41 +26,53 @@ done
 # The config decides every setting of the flow, so a flow variable or a config knob set from
 # the environment or the make command line would lay out something that the digest does not
 # describe. Only the unit, the size, the thread count and the leaf folder may come from there.
-flow_variables=$(grep -E '^[A-Z][A-Z0-9_]+:$' "$FLOW_HOME/scripts/variables.yaml")
+# The flow's scripts also read some settings from the environment that its variable list does
+# not name, so those are refused too, except the flow folder and its Python.
+flow_variables=$(grep -E '^[A-Z][A-Z0-9_]+:$' "$FLOW_HOME/scripts/variables.yaml" | tr -d ':')
+script_variables=$(cat "$FLOW_HOME"/scripts/*.tcl |
+  grep -oE 'env\([A-Za-z_][A-Za-z0-9_]*\)|(env_var_exists_and_non_empty|env_var_equals|append_env_var [a-z_]+) [A-Z_][A-Z0-9_]*' |
+  sed -E 's/env\((.*)\)/\1/; s/.* //')
 for name in $(compgen -e) $(tr ' ' '\n' <<<"${MAKEFLAGS:-}" | sed -n 's/^\([A-Za-z_][A-Za-z0-9_]*\)=.*/\1/p'); do
   case $name in
-    MXU_UNIT | MXU_SIZE | MXU_CORES | MXU_MACRO_HOME | NUM_CORES) continue ;;
+    MXU_UNIT | MXU_SIZE | MXU_CORES | MXU_MACRO_HOME | NUM_CORES | FLOW_HOME | PYTHON_EXE) continue ;;
     MXU_*) fail "$name is set outside the config" ;;
   esac
-  if grep -qx "$name:" <<<"$flow_variables"; then
+  if grep -qx "$name" <<<"$flow_variables"$'\n'"$script_variables"; then
     fail "flow variable $name is set outside the config"
   fi
 done
 
 # UNIT INPUTS
-# The unit's sources, include files and hooks as its config names them, the constraints and
-# the config. Every hook variable of the flow is read, so a hook that a unit's settings file
-# adds is covered too. A file of the flow itself is covered by the flow lines below.
-mapfile -t hooks < <(grep -E '^[A-Z][A-Z0-9_]+_TCL:$' <<<"$flow_variables" | tr -d ':')
-hooks+=(SDC_FILE)
-variables=(VERILOG_FILES MXU_UNIT_INCLUDES "${hooks[@]}" OPENROAD_EXE YOSYS_EXE)
+# Every file of the tree that the config or a setting of the flow names: the unit's sources
+# and include files, the makefiles that the config reads (its own settings file among them),
+# the hooks and the constraints. A name that is not a file (a folder, or a default that the
+# config leaves unset, such as the metrics rules) is no input, and neither are the run outputs
+# under build/. A file of the flow itself is covered by the flow lines below.
+mapfile -t names < <(echo "$flow_variables")
+variables=(MAKEFILE_LIST MXU_UNIT_INCLUDES "${names[@]}" OPENROAD_EXE YOSYS_EXE)
 printed=$(env -u MAKEFLAGS make -s -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
   MXU_UNIT="$unit" MXU_SIZE="$size" "${variables[@]/#/print-}" 2>&1) ||
   fail "the config of $unit does not load"
 value() {
   sed -n "s/^$1: //p" <<<"$printed"
 }
-files="syn/pnr/config.mk syn/pnr/signoff.tcl"
-[[ -f syn/pnr/units/$unit.mk ]] && files+=" syn/pnr/units/$unit.mk"
-for file in $(value VERILOG_FILES) $(value MXU_UNIT_INCLUDES); do
-  files+=" ${file#"$root"/}"
+files="syn/pnr/signoff.tcl $(value MXU_UNIT_INCLUDES)"
+for name in MAKEFILE_LIST "${names[@]}"; do
+  for word in $(value "$name"); do
+    case $word in
+      "$root"/build/*) ;;
+      "$root"/*) [[ -f $word ]] && files+=" ${word#"$root"/}" ;;
+    esac
+  done
 done
-for file in $(for name in "${hooks[@]}"; do value "$name"; done); do
-  case $file in
-    "$root"/*) files+=" ${file#"$root"/}" ;;
-    "$FLOW_HOME"/*) ;;
-    *) fail "$file is neither in the tree nor in the flow" ;;
-  esac
+# A hook outside the tree must be the flow's own.
+for name in $(grep -E '_TCL$' <<<"$flow_variables") SDC_FILE; do
+  for file in $(value "$name"); do
+    case $file in
+      "$root"/* | "$FLOW_HOME"/*) ;;
+      *) fail "$file is neither in the tree nor in the flow" ;;
+    esac
+  done
 done
 grep -qx "rtl/$unit.sv" < <(tr ' ' '\n' <<<"$files") || fail "no sources for $unit in its config"
 for file in $(tr ' ' '\n' <<<"$files" | sort -u); do

@@ -101,7 +101,8 @@ run_unit() {
       for stage in grt final; do
         flow_make run RUN_SCRIPT="$src/syn/pnr/arr_report.tcl" RUN_LOG_NAME_STEM="8_arr_$stage" \
           ARR_REPORT_STAGE="$stage" >> "$work/report.log" 2>&1 &&
-          cp "$work/reports/asap7/$name/base/5_arr_report.txt" "$work/arr_report_$stage.txt" ||
+          cp "$work/reports/asap7/$name/base/5_arr_report.txt" "$work/arr_report_$stage.txt" &&
+          cp "$work/reports/asap7/$name/base/5_arr_paths.txt" "$work/arr_paths_$stage.txt" ||
           echo "pnr: $name has no array report after $stage"
       done
     fi
