@@ -714,6 +714,18 @@ table, and a name that is not in it, or that builds a test of another name, fail
        ID at 0x04101001, CFG and FFLAGS as their own last write left them, RESTART and
        FAULT_INFO from the trap, STATUS with busy and its count, and every address written and
        read twice
+   * - idle_timing
+     - one case at a time on a unit idle for at least four cycles: an MMA in each format, two
+       chained MMAs on C1, a ZERO, a CSRW of CFG, a CSRR of ID and a READC, a LOAD and a STORE
+       at fixed LSU latencies of 4 and 25 cycles, a LOAD faulting on row 9 with nothing behind
+       it, a LOAD faulting on row 2 with a CSRR queued behind it, and an MMA with a CSRR behind
+       it that is flushed while queued at t+5 and at t+21
+     - ``o_idle`` low from the cycle after the accept and high first in exactly the cycle that
+       the table of Issue and completion gives (t+22 of the last MMA, t+1, t+2, one cycle after
+       the last done report, one cycle after the trap, and one cycle after the flush when an op
+       was queued at the trap), high from the trap to the cycle after the core's flush when
+       nothing is queued, issue no earlier than two cycles after the accept, and the flushed
+       CSRR never issued
 
 Every drain test checks its C tiles against the reference model and first requires that the
 model knows every word it compares.

@@ -27,4 +27,5 @@ dv/tb/tests/mxu_meet_port_tests.sv
 dv/tb/tests/mxu_scan_tests.sv
 dv/tb/tests/mxu_lsu_edge_tests.sv
 dv/tb/tests/mxu_csr_map_tests.sv
+dv/tb/tests/mxu_idle_tests.sv
 dv/tb/tb_top.sv

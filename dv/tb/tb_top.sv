@@ -20,6 +20,7 @@ module tb_top;
   import mxu_tb_scan_tests_pkg::*;
   import mxu_tb_lsu_edge_tests_pkg::*;
   import mxu_tb_csr_map_tests_pkg::*;
+  import mxu_tb_idle_tests_pkg::*;
 
 
   logic clk = 1'b0;
@@ -387,6 +388,7 @@ module tb_top;
       "fast_lsu": return mxu_tb_maker#(fast_lsu_test)::make(env);
       "addr_bits": return mxu_tb_maker#(addr_bits_test)::make(env);
       "csr_map": return mxu_tb_maker#(csr_map_test)::make(env);
+      "idle_timing": return mxu_tb_maker#(idle_timing_test)::make(env);
       default: return null;
     endcase
   endfunction
