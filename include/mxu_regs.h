@@ -19,8 +19,8 @@
 #define MXU_ID_COLS_MASK     0x00FF0000u
 #define MXU_ID_LANES_SHIFT   24u
 #define MXU_ID_LANES_MASK    0xFF000000u
-#define MXU_ID_VERSION       0x01u
-#define MXU_ID_FULL_SIZE     0x04101001u
+#define MXU_ID_VERSION       0x10u
+#define MXU_ID_FULL_SIZE     0x04101010u
 
 /* CFG */
 #define MXU_CFG_GATE_EN (1u << 0)

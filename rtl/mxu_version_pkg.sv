@@ -2,7 +2,7 @@
 // from mxu_pkg so that a new release changes the sources of mxu_csr alone.
 package mxu_version_pkg;
 
-  // Major in [7:4], minor in [3:0]; 0x01 is the version before release 1.0.
-  localparam logic [7:0] ID_VERSION = 8'h01;
+  // Major in [7:4], minor in [3:0]: release 1.0.
+  localparam logic [7:0] ID_VERSION = 8'h10;
 
 endpackage

@@ -8,7 +8,7 @@ package mxu_tb_csr_tests_pkg;
 
   localparam addr_t CSR_TILE_AREA = 64'h7000_0000;
   localparam addr_t CSR_RESULT_AREA = 64'h7100_0000;
-  localparam csr_data_t ID_FULL_SIZE = 32'h0410_1001;
+  localparam csr_data_t ID_FULL_SIZE = 32'h0410_1010;
   localparam logic [7:0] E4M3_ONE = 8'h38;
   localparam logic [7:0] E5M2_INF = 8'h7C;
   localparam logic [31:0] FP32_2P24 = 32'h4B80_0000;  // 2^24, so 2^24 + 1 rounds

@@ -183,7 +183,7 @@ module tb_model;
     void'(model.get_row(FIRST_C_TILE + 3, 15, known_row));
     check(!known_row, "C tile unknown after reset");
 
-    expect_csr(CSR_ID, 32'h0410_1001, "ID reset");
+    expect_csr(CSR_ID, 32'h0410_1010, "ID reset");
     expect_csr(CSR_CFG, 32'h0, "CFG reset");
     expect_csr(CSR_FFLAGS, 32'h0, "FFLAGS reset");
     expect_csr(CSR_RESTART, 32'h0, "RESTART reset");
@@ -207,7 +207,7 @@ module tb_model;
     csr_write(8'h15, CSR_FAULT_INFO, 32'hFFFF_FFFF);
     csr_write(8'h16, CSR_STATUS, 32'hFFFF_FFFF);
     csr_write(8'h17, 12'h0FF, 32'hFFFF_FFFF);
-    expect_csr(CSR_ID, 32'h0410_1001, "ID read-only");
+    expect_csr(CSR_ID, 32'h0410_1010, "ID read-only");
     expect_csr(CSR_RESTART, 32'h0, "RESTART read-only");
     expect_csr(CSR_FAULT_INFO, 32'h0, "FAULT_INFO read-only");
     csr_write(8'h18, CSR_FFLAGS, 32'hFFFF_FFFF);

@@ -400,7 +400,7 @@ module tb_seq;
     csr_data_t value;
     value = '0;
     case (addr)
-      12'h000: value = {8'(LANES), 8'(COLS), 8'(ROWS), 8'h01};
+      12'h000: value = {8'(LANES), 8'(COLS), 8'(ROWS), 8'h10};
       12'h001: value[0] = csr_gate;
       12'h002: value[2:0] = csr_flags;
       12'h003: value[3:0] = csr_fault.row;
