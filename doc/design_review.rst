@@ -13,11 +13,12 @@ more in the same way. Its rows are in the third table. The 4x4 layout of mxu_arr
 B broadcast, and the operand registers moved from mxu_unpk into mxu_arr. The findings on the
 broadcast and on that move are in the fourth table. The placement of the full-size array in
 ``make arr_full`` then showed the CFG gating enable missing the cycle, and that row is in the
-Full-size array table. The scan enable came last, and its review is in the last table. The last column names the test or run that covers each row. A test on the known-issues list
+Full-size array table. The scan enable came next, and its review is in the Scan enable table. The fast-corner hold of the
+two parents came last, and its rows are in the Layout hold table. The last column names the test or run that covers each row. A test on the known-issues list
 beside the test list runs but does not yet pass. A row covered by ``make pnr`` stays open until the
 units that it names pass that run, and the Layout section of the README gives the state of each unit
 and the figures of ``make arr_full``. The layout of this tree there ran the script of ``make pnr``
-unit by unit and did not complete, so the rows that name it say which units it covered. ``make gl``
+unit by unit, and the rows that name it say which units it covered. ``make gl``
 passed from unknown state on the commit that added the scan enable, whose synthesized RTL is that
 of this tree, and covers its part of DR-20.
 
@@ -111,10 +112,7 @@ First review
      - The tile file uses 1R1W RAM wrappers mapped to fakeregfile macros. Layout runs unit by unit at
        4x4 (2x2 where needed), and synthesis keeps the PE and the FP lane hierarchical.
      - the layout of this tree in the README's Layout section (the script of ``make pnr``, unit by
-       unit at 4x4), where mxu_pe, mxu_res_lane, mxu_unpk_4, mxu_seq_4, mxu_csr_4, mxu_trf_4 and
-       mxu_ldst_4 pass with records, mxu_res_4 routes with no DRC violation but misses fast-corner
-       hold by 4.2 ps, and mxu_arr_4 was not laid out, and ``make synth`` (cell count and slack in
-       the README). The row stays open.
+       unit at 4x4), where every unit passes with a record, the two parents with the fixes of DR-26 and DR-27, and ``make synth`` (cell count and slack in the README)
    * - DR-12
      - Proofs at K = 2 with one step an op run a schedule that the 16-step design never runs.
      - medium
@@ -197,9 +195,8 @@ Drain and port-timing review
        The result lanes sit in two halves at opposite edges, and the leaves route no signal above
        M4.
      - - the wiring count in the Floorplan section of the specification
-       - the layouts of the README's Layout section, where mxu_res_4 routed to the end with no
-         DRC violation and no unrouted net, and mxu_arr_4 had no overflow in global routing in
-         the run before but has no routed figure, so the row stays open
+       - the layouts of the README's Layout section, where mxu_res_4 and mxu_arr_4 route to the
+         end with no DRC violation and no unrouted net and pass
        - ``drain_reuse``, ``reset_beat0`` and ``reset_beat1``
        - the ``tb_arr`` and ``tb_res`` directed drain cases
        - the ``make formal`` tasks drain0, drain1, drainfp0, drainfp1 and drain_cover
@@ -218,10 +215,9 @@ Drain and port-timing review
        row of the README's Layout section before it), where mxu_ldst passes at both corners with
        no hold buffer and shows its worst input and output paths with their port clock latency.
        In the layout of this tree mxu_ldst_4 passes again with the same figures, and mxu_seq_4,
-       mxu_csr_4, mxu_unpk_4, mxu_trf_4 and the leaves pass with the measured latency. There mxu_res_4 misses fast-corner hold by 4.2 ps, with a hold margin of
-       60 ps for its repair, on outputs whose flops sit on a short branch of its clock tree,
-       against the unit's mean latency (Layout in the README), so one mean latency for a unit
-       with a wide spread of insertion delay stays open.
+       mxu_csr_4, mxu_unpk_4, mxu_trf_4, the leaves and the two parents pass with the measured
+       latency, the parents with the fixes of DR-26 and DR-27. The latency is measured on
+       placement parasitics, and the routed trees are faster (Known issues in the README).
    * - DR-15
      - Track budget. The first count of the fix took M9 as a routing layer. The stock ASAP7 flow
        routes M2 to M7 at 75% of the tracks, so the 650 drain wires of a column at each edge had
@@ -394,3 +390,43 @@ change was then reviewed in the same way, with the requirements and the change a
      - The row leaves the table because its line is gone, and a new draw takes the test enables
        of the array and the cell.
      - ``make mutants``
+
+Layout hold
+-----------
+
+The hold of the two parents at the fast corner was reviewed after their layouts missed it, with
+the requirements, the layout flow and the failing runs at hand.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - DR-26
+     - The C row read outputs of mxu_res_4 at the fast corner. The port clock keeps the mean
+       insertion delay measured on placement parasitics (302.6 ps at BC), the global route of
+       the same tree has 218.7 ps, and the C read flops take their clock between 257 and 373 ps
+       on the estimate. After the last repair the outputs lose hold again in detailed routing,
+       and o_crow_rd_data[56] ends at -4.2 ps with a hold margin of 60 ps, while a margin of
+       150 ps runs the repair into the buffer limit on the hold-mux loops.
+     - high
+     - Smaller sink clusters in mxu_res (CTS_ARGS) add a level to the tree of the C tile band
+       and cut the spread of the C read flops to 30 ps. The repair after global routing sees the
+       outputs with a minimum output delay lower by 60 ps, which is restored before the stage
+       writes its constraints, so the signoff times the unchanged SDC.
+     - ``make pnr``, mxu_res_4 (Layout in the README, with the worst hold after each stage)
+   * - DR-27
+     - The drain outputs of mxu_arr_4 with the same repair. The estimate put the mean insertion
+       delay at 645.4 ps (WC) against 553.6 ps on the global route, the outputs stood at -7.1 ps
+       before the repair, and covering 60 ps more on 1,325 outputs took 3,393 hold buffers, the
+       most the repair may insert, which stopped the run.
+     - high
+     - mxu_arr estimates its clock wires with the RC of M5 during clock tree synthesis, which
+       put the latency at 510.3 ps against 477.5 ps on the extracted final tree. The stricter
+       output delay of the last repair stays, because the outputs still lost about 64 ps in
+       detailed routing.
+     - ``make pnr``, mxu_arr_4 (Layout in the README)

@@ -400,7 +400,7 @@ addresses, fields and reset values under the names below (``MXU_CSR_CFG``, ``MXU
    * - 0x000
      - ID
      - RO
-     - 0x04101001 at full size
+     - 0x04101010 at full size
    * - 0x001
      - CFG
      - RW
@@ -432,7 +432,7 @@ addresses, fields and reset values under the names below (``MXU_CSR_CFG``, ``MXU
    * - ID
      - [7:0]
      - VERSION
-     - release, major in [7:4] and minor in [3:0] (0x01, before release 1.0)
+     - release, major in [7:4] and minor in [3:0] (0x10 in release 1.0)
    * - ID
      - [15:8]
      - ROWS

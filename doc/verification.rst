@@ -711,7 +711,7 @@ table, and a name that is not in it, or that builds a test of another name, fail
        the value before each block and all six registers read after it. The registers of the
        table come last, one at a time, with all six read after every write
      - every read against the model and against the register table: 0 at an unlisted address,
-       ID at 0x04101001, CFG and FFLAGS as their own last write left them, RESTART and
+       ID at 0x04101010, CFG and FFLAGS as their own last write left them, RESTART and
        FAULT_INFO from the trap, STATUS with busy and its count, and every address written and
        read twice
    * - idle_timing
@@ -1512,14 +1512,14 @@ Results
 -------
 
 The last ``.ci/run`` (``make ci``, in which ``make coverage`` runs the tests) ran the 9 unit
-testbenches in 11 runs and the 107 top-level runs of the test list at their listed seeds, built
+testbenches in 11 runs and the 111 top-level runs of the test list at their listed seeds, built
 with line and user coverage, on the eight job slots that the targets of ``make ci`` share. Every
-run passed, and the known-issues list is empty. ``dv/scripts/cover_points.py`` read the 107
+run passed, and the known-issues list is empty. ``dv/scripts/cover_points.py`` read the 111
 top-level data files and found 194 bins, of which 192 were hit. The other 2, the E4M3 infinity
 bins of the A and B operands, are waived by the one line of ``dv/tests/cover_waivers.txt``,
 because E4M3 has no infinity. The rule monitor, the reset checks, the clock gate probe and the
-done-report latency check ran in that run, and so did the scan phase of ``tb_arr``, scan_idle and
-the mutant rows m39 to m43. The figures below come from it.
+done-report latency check ran in that run, and so did the scan phase of ``tb_arr``, scan_idle,
+fast_lsu, addr_bits, csr_map, idle_timing and the mutant rows m39 to m43. The figures below come from it.
 
 .. list-table::
    :header-rows: 1
@@ -1545,9 +1545,8 @@ after the last. In dbuf_stream the LOAD of the next A tile may only start at t+1
 last read it, and it must complete before the next MMA on that tile, so two buffers hold the array
 near half busy.
 
-The figures above come from ``make coverage`` in the last ``.ci/run``, after the operand registers
-moved into ``mxu_arr``, the row copies of the gating enable were added and the scan enable came in, in which all 118 runs
-passed, the four reset_mma runs and the cycle comparison of fp_gating among them. At their listed
+The figures above come from ``make coverage`` in the last ``.ci/run``, on the release commit,
+in which all 122 runs passed, the four reset_mma runs and the cycle comparison of fp_gating among them. At their listed
 seeds, crand_fault_flush, crand_reset and crand_status draw the same configurations and ops as
 before their fault and flush bounds moved into ``crand_test``.
 
@@ -2247,13 +2246,13 @@ of the flop models, which a zero-delay run does not use. Icarus cannot parse the
    :header-rows: 1
 
    * - Figure
-     - Measured by ``make gl`` on this tree
+     - Measured by ``make gl`` on the commit that added the scan enable, whose synthesized RTL is that of this tree
    * - cells of the 4x4 netlist
-     - 235,015, with 32 RAM black boxes
+     - 227,870, with 32 RAM black boxes (235,015 before the scan enable, from the mapping alone, as the README says)
    * - synthesis time
-     - 1,391 s while ``.ci/run`` and a layout used the other cores
+     - 970 s beside a layout
    * - Icarus compile and run
-     - 36 s and 36 s
+     - 26 s and 25 s
    * - result
      - RESULT: PASS, every op done and the unit idle 67 cycles after reset
 

@@ -90,11 +90,15 @@ these three.
 
 ## Measured results
 
+This tree is release 1.0, and the VERSION field of the ID register reads 0x10. Every unit of
+`make pnr` has a passing layout record of this tree, and `make synth`, `make gl` and .ci/run
+passed on the release commit.
+
 The targets are those of the specification. Each figure names the target that measured it and
 the run in which it did. The last `.ci/run` ran `make ci`, in which `make coverage` runs the tests.
-The last `make synth` and `make gl` ran on the commit that added the scan enable, before its case
-analysis in syn/mxu.sdc and its assertions, and no synthesized line has changed since. `make model`
-ran on an earlier tree with the same models.
+The last `make synth` and `make gl` ran on the release commit, with VERSION 0x10, and the last
+`make pnr` is the layout of this tree (Layout). `make model` ran on an earlier tree with the same
+models.
 
 | figure | target | measured | measured by | run |
 |---|---|---|---|---|
@@ -104,30 +108,29 @@ ran on an earlier tree with the same models.
 | back-to-back MMAs on different C tiles, drains reusing the drain registers | every 16 cycles | 16 cycles in every format | `make coverage`, drain_reuse | last .ci/run |
 | tile load bandwidth, LSU latency uniform 4 to 30 cycles | at least 60 B/cycle | 62.4 B/cycle | `make coverage`, load_bw | last .ci/run |
 | double-buffered load and compute loop | none (figure only) | 50.4% array busy, 32.2 B/cycle | `make coverage`, dbuf_stream | last .ci/run |
-| tests | all pass | 118 of 118 (9 unit testbenches in 11 runs, with tb_arr and tb_res also at 2x2, and 107 top-level runs) | `make coverage` | last .ci/run |
+| tests | all pass | 122 of 122 (9 unit testbenches in 11 runs, with tb_arr and tb_res also at 2x2, and 111 top-level runs) | `make coverage` | last .ci/run |
 | lines of rtl/ with a coverage point | at least 90% | 100.0% (1,036 of 1,036) with the two listed exclusions | `make coverage` | last .ci/run |
 | branches of rtl/ | at least 90% | 100.0% (353 of 353) with the two listed exclusions | `make coverage` | last .ci/run |
 | cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` | last .ci/run |
 | proof tasks and harness simulations | all pass | 26 of 26 (24 tasks, 2 harness simulations) | `make formal` | last .ci/run |
 | mutants | every row killed, at most two waived | 39 killed and 1 waived (m28, proved equivalent) of 40 rows | `make mutants` | last .ci/run |
-| .ci/run wall time | about 30 minutes | 30 min 44 s, beside three unit layouts | `.ci/run` | last .ci/run |
+| .ci/run wall time | about 30 minutes | 24 min 24 s, beside a unit layout and, for 17 minutes, `make synth` and `make gl` | `.ci/run` | last .ci/run |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` | last make synth |
-| cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops) | `make synth` | last make synth |
+| cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops), from the run before, whose synthesized lines differ only in the VERSION constant | `make synth` | make synth before the release |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` | last make gl |
-| cells, 4x4 netlist | none | 227,870 (32 RAM black boxes) | `make gl` | last make gl |
+| cells, 4x4 netlist | none | 228,497 (32 RAM black boxes) | `make gl` | last make gl |
+| 4x4 layout, unit by unit: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass | 9 of 9 units pass with records of this tree | `make pnr` (syn/pnr/run.sh) | layout of this tree |
 | Murphi models of the memory port | pass, every rejected rule caught | pass (31,604 and 48,957 states), 9 of 9 rejected rules caught | `make model` | last make model |
 
-That .ci/run, on a clean clone with an empty HOME of the commit that moved the unit settings of
-the layout into syn/pnr/units, printed 188 passed, 0 failed: lint, elab, the line and branch
-check, the cover point check, 118 test runs, 26 proof items and 40 mutants. The later commits
-change only documents, layout records and the hold margin of mxu_res, which no target of
-`make ci` reads. Its Python already had numpy and ml-dtypes, so the script installed nothing.
-It ran on 8 cores beside the layouts of mxu_pe, mxu_res_lane and mxu_unpk_4 and the start of
-mxu_res_4 (up to 7 threads), and it took 30 min 44 s, against 27 min 33 s in the run before
-beside one layout. Its longest step was the full-size top-level build with coverage (894 s,
-against 605 s before, now with the scan register probe), which compiles its fast C++ at -O1 and
-is built before the proofs start. The drain0 and drain1 proofs, in bitwuzla, took 384 s and
-388 s, and the mutants 867 s. The checker loops of tb_arr and the row and column loops of tb_res are kept
+That .ci/run, on a clean clone with an empty HOME of the release commit, printed 192 passed, 0
+failed: lint, elab, the line and branch check, the cover point check, 122 test runs, 26 proof
+items and 40 mutants. The later commits change only documents and layout records, which no target
+of `make ci` reads. It ran on 8 cores beside the layout of mxu_ldst_4 (4 threads) and, for its
+first 17 minutes, `make synth` (two jobs), `make gl` and a layout of mxu_csr_4 (two threads), and
+it took 24 min 24 s, against 30 min 44 s in the run before beside three layouts. Its longest step
+was the full-size top-level build with coverage (730 s, against 894 s before), which compiles its
+fast C++ at -O1 and is built before the proofs start. The drain0 and drain1 proofs, in bitwuzla,
+took 325 s and 315 s, and the mutants 708 s. The checker loops of tb_arr and the row and column loops of tb_res are kept
 rolled, because unrolled they made one C++ function that took 16 of the 17 minutes of the tb_arr
 build in an earlier run.
 
@@ -135,15 +138,15 @@ build in an earlier run.
 their own runs and stand in the block run as timing models. Its first run on the drain design
 missed by 97.0 ps on the lane valid of mxu_res, one gate that drove all 128 lanes from the drain
 flop of mxu_seq. mxu_res now takes the drain a cycle early into one copy of the lane controls per
-row pair. The figures above are from the run on the commit that added the scan enable (693 s on
-two jobs beside a layout), which has the per-row copies of the gating enable. The same netlists
-timed by hand in OpenSTA with the syn/mxu.sdc of this tree, with its case analysis of the scan
-enable, gave the same worst setup, TNS and hold. The worst path of the block is still
+row pair. The slack figures above are from the run on the release commit (8 min 44 s on two
+jobs beside .ci/run and a layout). They equal those of the run on the commit that added the scan
+enable (693 s), whose cell figures stand above, because the two differ only in the VERSION
+constant. The worst path of the block is still
 `i_mem_req_ready` into the tag table of mxu_ldst. Without wires, the t+1 path into the operand registers has +1,457.3 ps, from the op
 register of mxu_trf through the decode of mxu_unpk to an A register of mxu_arr. The dbuf_stream figure is bounded by the port,
 because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1 KiB in 16 cycles.
 
-`make coverage` runs 9 unit testbenches (tb_arr and tb_res at full size and at 2x2) and 107 top-level
+`make coverage` runs 9 unit testbenches (tb_arr and tb_res at full size and at 2x2) and 111 top-level
 runs at fixed seeds from random initial
 state. Thirteen of the top-level runs are constrained-random tests (crand_*), which draw micro-ops,
 tile images and the behaviour of the core and LSU models from classes with constraints. Verilator
@@ -200,11 +203,23 @@ of blanks as one when it looks for the line of a row.
 
 `make gl` synthesizes the 4x4 top flat for ASAP7 with the RAM wrapper kept as a black box, and runs
 the netlist in Icarus Verilog with the platform's cell models and the behavioural RAM, from unknown
-state, with the scan enable low. The last run took 970 s to synthesize beside a layout (227,870
-cells, 28,334.2 um2) and 26 s and 25 s to compile and run in Icarus. The netlist left reset with
+state, with the scan enable low. The last run took 654 s to synthesize beside .ci/run and a
+layout (228,497 cells, 28,395.2 um2) and 17 s and 16 s to compile and run in Icarus. The netlist left reset with
 every control output known, its LOAD, INT8 MMA and STORE matched the vectors, and it was idle 67
 cycles after reset.
 `make gl GL_STEPS=rtl` runs the same testbench on the RTL in Verilator.
+
+The netlist had 235,015 cells on the tree before the scan enable, and the difference lies in the
+flat ABC mapping, not in the design. We synthesized both trees again with syn/gl/run.sh (235,015
+and 227,870 cells, the same 17,336 flops and 32 clock gates). Their generic netlists before
+mapping are the same, 236,748 cells with the same count of every cell type, and so is the input
+of ABC (236,848 gates), which mapped it to 217,205 and 210,060 gates. ABC's cec proves the two
+mapped netlists equivalent between registers with the scan enable at 0, and it caught an
+inverter planted on one PE register input. The new port only changes the order in which Yosys
+hands the network to ABC. Permuting that order alone, six seeds a tree, gave 225,578 to 230,103
+cells on the older tree and 221,398 to 227,078 on this one, so a change of a few percent in this
+figure says nothing about the RTL. Both netlists passed the simulation step of `make gl`. The release netlist, which differs from
+the tree with the scan enable only in the VERSION constant, has 228,497 cells.
 
 `make model` checks the two Murphi models of the memory-port protocol. It passed on an earlier
 tree with the same models (86 s), with the state counts of the Sizes and results section of the
@@ -252,7 +267,13 @@ with the latency, and report.py fails without them.
   stage times the reset.
 - Each unit reads only the sources under its own top (syn/pnr/config.mk takes them from slang
   with --depfile-trim), and a setting of one unit alone goes in its own file under
-  syn/pnr/units. The only one is the hold margin of mxu_res (below).
+  syn/pnr/units. Only the two parents have one: mxu_res and mxu_arr set their clock tree,
+  their hold margin and the stricter output delay of their last repair (Hold at the fast corner,
+  below).
+- After a unit passes, run.sh writes its worst hold at each corner after clock tree synthesis,
+  global routing and detailed routing (syn/pnr/stage_hold.tcl, reports 8_hold_*.txt), and for
+  mxu_arr the path report of syn/pnr/arr_report.tcl after both routings. These figures are not
+  part of the record.
 - The scan enable is set to 0 by case analysis in syn/mxu.sdc, so no path from it is timed
   (Port timing in the interface document).
 - `make pnr` lays out PNR_JOBS units at once (3 by default), each on at most MXU_CORES cores (4
@@ -284,12 +305,12 @@ and the leaf folder. The thread count is left out of the digest, on the assumpti
 not change the layout (Known issues).
 
 The layout of this tree ran the script of `make pnr` (syn/pnr/run.sh) in copies of the tree,
-in calls into one output folder: mxu_res_lane and then mxu_res at MXU_CORES=4, mxu_csr, mxu_pe,
-mxu_unpk and mxu_seq one after the other at MXU_CORES=3, and mxu_trf (MXU_CORES=3) and mxu_ldst
-(MXU_CORES=4) in calls of their own. mxu_arr was not laid out, because its detailed routing needs
-about 14 GB, more than was free beside the others, and it is left for a layout of its own.
-`report.py --check` on this tree gives the table below, where a unit without a record gets the
-figures of its last run.
+in calls into one output folder: mxu_pe and mxu_res_lane at MXU_CORES=3 beside mxu_csr, mxu_seq
+and mxu_unpk one after the other at MXU_CORES=2, then mxu_trf at MXU_CORES=3, then mxu_arr at
+MXU_CORES=6 and 7 (two attempts, below, the first beside the last 10 minutes of mxu_trf), then
+mxu_res at MXU_CORES=6 alone, and then mxu_ldst at MXU_CORES=4 beside the last .ci/run, `make
+synth`, `make gl` and a second layout of mxu_csr at MXU_CORES=2 with the release number.
+`report.py --check` on this tree gives the table below.
 
 | unit | cells | macros | area (um2) | port latency | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | no delay | record | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -297,42 +318,107 @@ figures of its last run.
 | mxu_res_lane | 6,995 | 0 | 858.8 | 138.7 measured | +277.1 | +81.9 | +1110.5 | +50.3 | 0 | 0 | 0 | current | pass |
 | mxu_unpk_4 | 6,709 | 0 | 650.2 | 100.0 budget | +197.0 | +117.2 | +672.0 | +67.6 | 0 | 0 | 0 | current | pass |
 | mxu_seq_4 | 9,402 | 0 | 1,420.4 | 200.8 measured | +336.8 | +84.6 | +426.5 | +34.4 | 0 | 0 | 0 | current | pass |
-| mxu_csr_4 | 304 | 0 | 40.0 | 85.8 measured | +1469.5 | +54.9 | +1581.9 | +49.4 | 0 | 0 | 0 | current | pass |
-| mxu_res_4 | 20,967 | 8 | 23,776.3 | 455.3 measured | +477.6 | +123.3 | +883.6 | -4.2 | 0 | 0 | 0 | none | fail (BC hold), margin 60 ps |
+| mxu_csr_4 | 306 | 0 | 38.3 | 86.1 measured | +1505.4 | +76.0 | +1596.2 | +52.2 | 0 | 0 | 0 | current | pass |
+| mxu_res_4 | 21,280 | 8 | 23,837.8 | 452.6 measured | +433.5 | +117.9 | +884.5 | +22.1 | 0 | 0 | 0 | current | pass |
 | mxu_trf_4 | 12,980 | 32 | 4,452.0 | 254.0 measured | +32.2 | +82.2 | +236.4 | +2.4 | 0 | 0 | 0 | current | pass |
 | mxu_ldst_4 | 30,595 | 0 | 4,246.0 | 296.7 measured | +391.0 | +82.4 | +641.7 | +0.5 | 0 | 0 | 0 | current | pass |
-| mxu_arr_4 | - | 16 | - | - | - | - | - | - | - | - | - | none | not run |
+| mxu_arr_4 | 8,149 | 16 | 43,199.7 | 510.3 measured | +303.3 | +71.9 | +349.2 | +36.9 | 0 | 0 | 0 | current | pass |
 
-The figures of mxu_res_lane, mxu_unpk_4, mxu_seq_4 and mxu_csr_4 are the same to the digit as in
-the run before, where mxu_unpk_4, mxu_seq_4 and mxu_csr_4 ran at MXU_CORES=2, and those of
-mxu_ldst_4 as in the complete run before the operand registers moved, because their sources did
-not change and the flow is repeatable. The detailed routing of mxu_ldst_4 took 42 min on four
-threads (seven passes, 0 violations at the end), with a peak of 10.5 GB. mxu_pe gained the scan enable on its clock
-gate, and its figures moved a little (7,096 cells against 7,101).
+The release number of the ID register moved from mxu_pkg into a package of its own, which only
+mxu_csr reads, so that a new release changes the layout inputs of mxu_csr alone. Every unit reads
+mxu_pkg, so every unit was laid out again. mxu_pe, mxu_res_lane, mxu_unpk_4, mxu_seq_4,
+mxu_trf_4 and mxu_ldst_4 gave the figures of the run before to the digit, because no synthesized
+line changed and the flow is repeatable, and so did mxu_csr_4 before VERSION became 0x10. With
+the release number it has 306 cells against 304. mxu_arr_4 is laid out for the first time on
+this tree, with the per-row copies of the gating enable and the scan enable. Its detailed routing
+took 20 min on seven threads in five passes (1,974, 257, 123, 3 and 0 violations), with a peak
+of 12.7 GB, and the whole unit 29 min. mxu_ldst_4 routed in 30 min on four threads beside .ci/run
+(6,311, 1,295, 957, 53, 3, 3 and 0 violations), with a peak of 10.6 GB.
 
-mxu_res_4 fast-corner hold. The worst endpoints are the output ports of the C row read data
-(o_crow_rd_data). The port clock carries the unit's mean insertion delay (455.3 ps at WC and
-302.6 ps at BC), and the flops behind these ports take their clock from a short branch (170.5 ps
-at BC for the worst path), so at the fast corner their data must take about 132 ps to reach the
-port. In the run before, the repair after global routing left the worst at +0.2 ps on the
-estimated wires, and after detailed routing it stood at -45.9 ps. We chose a hold margin for the
-repair (syn/pnr/units/mxu_res.mk) over a port latency taken over the port flops alone. The port
-clock stands for the flops of the neighbouring units, and a latency taken from our own port flops
-would hide a skew of 130 ps inside the unit rather than budget it, while a margin costs only hold
-buffers on paths with more than 400 ps of setup slack. We ran it twice:
+Hold at the fast corner. Every port delay refers to the port clock, whose latency is the unit's
+mean insertion delay, measured by syn/pnr/port_latency.tcl right after clock tree synthesis on
+placement parasitics. There the platform estimates a clock wire with a resistance per micron
+about three times that of M5 to M7, where the trees of the parents run (0.051 against 0.012 to
+0.019 in the platform's RC settings). So the
+routed tree is faster than the latency that the port clock keeps, and every output, launched by
+the routed tree and checked against that latency, loses hold at the fast corner after each
+repair. In the run before, mxu_res_4 had a mean of 455.3 ps at WC and 302.6 ps at BC on the
+estimate and 352.3 ps and 218.7 ps on the global route of the same tree. That loss, not a short branch, gave the
+-4.2 ps of the run before. A second part was skew. The 2,208 flops of mxu_res_4 sit in a band
+about 200 um wide and 25 um high between its two rows of lanes, and with the stock clusters the
+tree ended after three levels whose last nets ran up to 134 um along the band, so the flops
+behind o_crow_rd_data took their clock between 257 and 373 ps (BC estimate). The lanes' own
+insertion delay was not the cause. Their abstracts carry their clock tree path (62 to 77 ps at
+BC), clock tree synthesis gave the eight lanes a tree of their own, and their pin arrival plus
+that delay lands on the register mean.
 
-- With a margin of 60 ps the repair after clock tree synthesis left +60.1 ps, the estimate after
-  global routing had -14.0 ps, and its repair (395 buffers on the 116 endpoints below the margin)
-  left +60.0 ps. After detailed routing the worst was -4.2 ps on o_crow_rd_data[56], with DRC 0,
-  no unrouted net and setup met at both corners (the mxu_res_4 row). That run had the margin in
-  syn/pnr/config.mk, before the unit settings moved to syn/pnr/units, with the same flow
-  settings as this tree.
-- With 150 ps the repair after clock tree synthesis stopped at the buffer limit (RSZ-0060, 5,095
-  hold buffers, the worst stuck at +40.4 ps), because the hold-mux loop of every C read flop
-  then needs buffers too. The run has no figure, and the margin went back to 60 ps.
+The fixes are settings of the two parents (syn/pnr/units, which the digest covers):
+- mxu_res takes sink clusters of 10 sinks and 20 um (CTS_ARGS), which add a fourth level and
+  bring the spread of the C read flops from 116 ps to 30 ps (BC, global route).
+- mxu_arr estimates clock wires with the RC of M5 during clock tree synthesis
+  (syn/pnr/rc_clock_m5.tcl as PRE_CTS_TCL). Its measured latency became 510.3 ps at WC, against
+  645.4 ps with the platform's estimate and 553.6 ps on the global route of that earlier tree.
+- In both, the repair after global routing, the last before detailed routing, sees the outputs
+  with a minimum output delay lower by 60 ps (syn/pnr/port_hold.tcl). syn/pnr/port_hold_restore.tcl
+  puts back the constraints' value before the stage writes its SDC, so 5_1_grt.sdc, every later
+  stage and the signoff carry the unchanged constraints, and the minimum output delays of
+  4_cts.sdc and 5_1_grt.sdc are the same line for line.
+- The hold margin of the repairs is 60 ps in mxu_res, as before, and 40 ps in mxu_arr, whose
+  leaves take their clock from a tree of their own.
 
-So the hold of mxu_res_4 is a miss after two attempts, with -4.2 ps at BC as its best figure
-(Known issues).
+These are right for a unit inside the block, because the port clock stands for the flops of the
+neighbouring units on the same tree, so it stays one latency, the unit's mean. A latency taken
+from the port flops alone would move that reference to the unit's earliest flops and hand its
+skew to the neighbours. The clusters remove the skew inside mxu_res, where it arises. The
+stricter output delay of the last repair budgets, on the outputs alone, the loss from estimated
+to routed wires that the flow cannot time before it routes, so the unit's own flops and their
+hold-mux loops pay nothing for it. The clock wire estimate of mxu_arr brings its latency toward
+the routed tree, which is what the neighbours' flops would see at block level.
+
+mxu_arr_4 took two attempts. The first carried the margin of 40 ps and the stricter output delay
+of 60 ps with the platform's clock wire estimate. Its latency was 645.4 ps (WC) and 408.8 ps
+(BC), and on its global route the drain outputs stood at -7.1 ps before the repair. The repair
+needed 60 ps more than that on 1,325 endpoints, inserted 3,393 hold buffers, the most it may
+insert (20% of the instances), and stopped the run (RSZ-0060) with the worst at -20.6 ps in its
+stricter frame. A timing of that clock tree stage with clock wires on M5 and on its own global
+route (553.6 ps at WC, 329.2 ps at BC) showed the estimate 91 ps high, and the second attempt
+took the clock wire estimate of M5. Its repair after global routing inserted one hold buffer.
+
+Worst BC hold after each stage, from syn/pnr/stage_hold.tcl on the run's databases (clock tree
+stage on placement parasitics with the unit's own clock wire estimate, global route on its
+parasitics, final on the extracted parasitics of the signoff), in ps:
+
+| unit and run | after clock tree synthesis | after global routing | after detailed routing |
+|---|---|---|---|
+| mxu_res_4, run before (margin 60 ps) | +60.1 | +60.0 by the repair's log (-14.0 before it) | -4.2 on o_crow_rd_data[56] |
+| mxu_res_4, this tree | +60.4 on the D pin of the o_crow_rd_data[103] flop | +60.5 on the same pin (the C row read outputs at +120.1 or more by the repair's log) | +22.1 on o_fflags_set[2] (the C row read outputs at +54.4) |
+| mxu_arr_4, first attempt | +44.0 on g_row[1].g_col[0].u_pe/i_fp | -7.1 on the drain outputs before the repair, stopped at the buffer limit | - |
+| mxu_arr_4, this tree | +77.0 on g_row[1].g_col[0].u_pe/i_fp | +80.9 on g_row[1].g_col[0].u_pe/i_fp | +36.9 on o_drain_bus[1099] |
+
+In mxu_arr_4 the worst drain output went from at least +101 ps after the repair of global
+routing to +36.9 ps after detailed routing, and in mxu_res_4 the C row read outputs from +120.1 ps
+to +54.4 ps, so both lose about 65 ps there. The stricter output delay covers that loss, although
+with the M5 estimate the repair of mxu_arr_4 had nothing to add. The first two columns of the
+run before are the figures of the repair's own log, not of stage_hold.tcl.
+
+mxu_arr_4 paths. syn/pnr/arr_report.tcl on the global route and on the extracted final design
+gives the worst WC setup path of each group (wire is the delay from the launching pin to the end
+pin, rate is that over the Manhattan distance):
+
+| path | earlier tree, global route | this tree, global route | this tree, final |
+|---|---|---|---|
+| t+1 part in the unit, B (port to register) | +609.7 | +691.2 (169 um, 171 ps) | +595.6 (156 um, 199 ps) |
+| t+1 part in the unit, A | not reported | +679.5 (149 um, 174 ps) | +579.2 (170 um, 213 ps) |
+| t+2 B broadcast (register to cell) | +644.8 (135 um, 294.7 ps) | +735.2 (143 um, 302 ps) | +786.5 (141 um, 289 ps) |
+| t+2 A broadcast | not reported | +879.3 (68 um, 293 ps) | +894.2 (143 um, 98 ps) |
+| drain to the mxu_res port | not reported | +964.7 (289 um, 907 ps) | +1,037.5 (292 um, 869 ps) |
+| gating enable, port to row copy | no row copy | +1,793.0 (70 um, 193 ps) | +1,768.5 (70 um, 179 ps) |
+| gating enable, row copy to cell | no row copy | +1,802.6 (223 um, 144 ps) | +1,814.3 (223 um, 116 ps) |
+
+The CFG gating flop sits in mxu_csr, so its path reaches mxu_arr at the port, with the unit-port
+input delay of the SDC (20% of the cycle), and the row copy then drives the four cells of its
+row. The earlier tree drove every cell from the port, and its report had no group for that net.
+The global route of mxu_arr_4 had no overflow (M5 31.8%, M6 16.2%, M7 3.0%), the same as before.
 
 - The mxu_pe abstract is 51.05 um square and blocks M1 to M4 only. The mxu_res_lane abstract is
   51.5 um square.
@@ -341,10 +427,10 @@ So the hold of mxu_res_4 is a miss after two attempts, with -4.2 ps at BC as its
 - mxu_trf_4 with the decode-cycle budget: the first run with these budgets, at 450 ps for the
   unit, missed by 23.5 ps on the RAM-to-slice path (218 ps RAM, 228 ps rotation and buffer, RAM
   clock 28 ps after the mean), and the budget became 500 ps. Three runs after that did not reach
-  the end of their detailed routing, and the run on this tree is the first that did: 29 min on
+  the end of their detailed routing, and the run of the tree before is the first that did: 29 min on
   three threads, in seven passes (5,485, 824, 625, 19, 3, 3 and 0 violations), with a peak of
   5.9 GB.
-- mxu_arr_4 with the operand registers moved in: the first run stopped in global routing on
+- mxu_arr_4 on the tree before the scan enable, with the operand registers moved in: the first run stopped in global routing on
   "no access point" for the i_b pins of the cells in columns 1 and 2, because the grid placed them
   off the M3 track pitch (the grid now steps by 0.108 um across and 2.16 um up). In the second,
   global routing had no overflow (M5 31.7%, M6 16.2%, M7 3.0%), and after its repair the unit had
@@ -357,7 +443,8 @@ So the hold of mxu_res_4 is a miss after two attempts, with -4.2 ps at BC as its
   against 245 x 245 um before). Its detailed routing took 1 h 19 min on four threads in the run
   before, in five passes (4,906, 696, 403, 9 and 0 violations), with a peak of 10.8 GB. With the
   hold margin of 60 ps it took 38 min on four threads (4,806, 639, 373, 6 and 0 violations),
-  with a peak of 11.1 GB, and the whole unit 52 min.
+  with a peak of 11.1 GB, and the whole unit 52 min. On this tree it took 20 min on six threads
+  (4,333, 674, 363, 9, 4, 4 and 0 violations), with a peak of 11.9 GB, and the whole unit 29 min.
 
 Detailed routing memory. The router cuts the die into clips of 7 x 7 global-routing cells (4 um
 square) and routes them in four checkerboard groups. A clip that has been routed keeps its working
@@ -386,6 +473,7 @@ fix is in the floorplan: the edge-row floorplan of mxu_res_4 gave it 2,440 clips
 3,800 by the die of the lanes placed by the macro placer (245 x 245 um), so its first group
 shrank from about 960 clips to 620, and the run above peaked at 10.8 GB and routed to the end. A parent must still route alone or
 beside small units, because mxu_arr_4 and mxu_res_4 together need about 20 GB of the machine's 23.
+On this tree mxu_arr_4 routed to the end at a peak of 12.7 GB on seven threads.
 
 Full-size array. `make arr_full` lays out mxu_arr at 16x16 (256 mxu_pe abstracts at a pitch of
 59.1 x 60.5 um, 965 x 990 um, 248,474 cells after placement) toward global routing, outside
@@ -423,17 +511,22 @@ in three attempts. It is a miss, with the placement figures above as its best.
 
 The block has these open items. No test in the suite fails, and the known-issues test list is empty.
 
-- No complete `make pnr` has passed, so the block is not released and the VERSION field of the ID
-  register reads 0x01. syn/pnr/records holds passing records of this tree for mxu_pe,
-  mxu_res_lane, mxu_unpk_4, mxu_seq_4, mxu_csr_4, mxu_trf_4 and mxu_ldst_4 (Layout). mxu_res_4
-  routes with no DRC violation and meets setup at both corners, but it misses hold at the fast
-  corner by
-  4.2 ps on the C row read outputs with a hold margin of 60 ps, and a margin of 150 ps stopped
-  its clock tree synthesis at the buffer limit. That is a miss after two attempts at its hold,
-  with -4.2 ps as its best figure. A fix that would reach only those outputs (a longer minimum
-  path on the ports alone, or a balanced branch for their flops) has not been tried.
-  mxu_arr_4 has no record, because it was not laid out on this tree (Layout). From the times of
-  this layout we estimate about two hours for mxu_pe and mxu_arr_4 alone on this machine.
+- Every port clock takes the mean insertion delay measured right after clock tree synthesis on
+  placement parasitics, and the routed trees are faster. mxu_res_4 measured 452.6 ps (WC) and
+  293.1 ps (BC) against 322.6 ps and 183.5 ps on its extracted final tree, and mxu_arr_4, with
+  its clock wires estimated on M5, 510.3 ps and 300.9 ps against 477.5 ps and 267.9 ps. Against
+  a block tree that matches the routed unit, the signoff of the units that keep the platform's
+  estimate is therefore lenient on output setup and input hold, and strict on output hold and
+  input setup, by up to about 130 ps, and that of mxu_arr by about 33 ps. A latency from the
+  routed tree needs a change of syn/pnr/port_latency.tcl and a new layout of every unit.
+- syn/pnr/config.mk sets some hooks (POST_CTS_TCL, SKIP_CTS_REPAIR_TIMING, and for the parents
+  PDN_TCL, MACRO_PLACEMENT_TCL and POST_GLOBAL_PLACE_TCL) after it reads a unit's settings file,
+  so a unit file that sets one of them is overridden without a message. The CTS_ARGS of mxu_res
+  repeats the flow's default options, so an option that a later flow adds to its default would
+  be left out. The global-route hold figure of the flow's own metrics (5_global_route.rpt and
+  5_1_grt.json) of mxu_res_4 and mxu_arr_4 is timed against the stricter output delay of the
+  repair, because the flow writes it before the hook restores the constraints. The figures of
+  syn/pnr/stage_hold.tcl in Layout are timed against the constraints.
 - The digest of a record covers its input lines, not its figure lines, so a figure edited by hand
   is not detected. report.py rejects a repeated figure and one that is not a number.
 - A record leaves the thread count (MXU_CORES) out of its digest, on the assumption that the
@@ -448,9 +541,10 @@ The block has these open items. No test in the suite fails, and the known-issues
   per row of PEs beside the step-control copies, so one flop drives the 16 cells of its row. A
   CSRW of CFG reaches the cells a cycle later than before, in the second cycle after its issue,
   which is still before the first step of any op behind it, and gating never changes a result.
-  The last .ci/run, `make synth` (without wires) and `make gl` ran with the copies and passed.
-  `make arr_full` and the layout of mxu_arr_4 were not rerun with them, so the full-size layout
-  has no figure for the new enable path, and the figures in Layout are those of the single net.
+  The last .ci/run, `make synth` (without wires), `make gl` and the layout of mxu_arr_4 (+1,768.5
+  ps from the port to a row copy and +1,814.3 ps from a copy to its cells) ran with the copies
+  and passed. `make arr_full` was not rerun with them, so the full-size layout has no figure for
+  the new enable path.
 - The reference model applies ops in issue order, so it agrees with the unit whichever order a
   faulted op's replay and the ops behind it take. The rule monitor checks that order in every
   top-level test, from the issue of a faulted LOAD or STORE until its replay reports done, and in
@@ -518,8 +612,8 @@ The block has these open items. No test in the suite fails, and the known-issues
   capture with the enable held) is left to the chip's DFT constraints.
 - No test raises the scan enable while an op is in flight, which the interface leaves undefined,
   and tb_arr raises it only with the array idle.
-- `make gl` on the tree with the scan enable gave 227,870 cells and 28,334.2 um2, against
-  235,015 and 29,153.7 um2 on the tree before it. We have not looked into why the count fell.
+- idle_timing takes the delay from a trap to the core's flush from the core model (1 to 6 cycles
+  by its seed), and no test offers an op between a trap and its flush to check ``o_idle`` there.
 - The synthesis flop mapping overstates sequential area, and the macro pin polarities of the
   fakeregfile wrapper are assumed from the Liberty file, which has no function.
 - The FP vectors and the reference model share no code. gen_cases.py decodes FP8 with ml-dtypes,
