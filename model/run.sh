@@ -33,7 +33,7 @@ check() {
   fi
 }
 
-for model in mxu_mem_msgs mxu_seq_ldst; do
+for model in mxu_mem_msgs mxu_seq_ldst mxu_att_mem_msgs; do
   check "$model" "$here/$model.m" pass
 
   # each rejected rule must give a counterexample
