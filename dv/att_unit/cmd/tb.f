@@ -1,0 +1,4 @@
+rtl/mxu_pkg.sv
+rtl/mxu_att_pkg.sv
+rtl/mxu_att_cmd.sv
+dv/att_unit/cmd/tb_att_cmd.sv
