@@ -1,0 +1,4 @@
+rtl/mxu_pkg.sv
+rtl/mxu_att_pkg.sv
+dv/att_tb/mxu_att_ref_model.sv
+dv/att_tb/tb_att_ref_check.sv
