@@ -12,7 +12,7 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 
 .PHONY: all ci ci_checks lint test coverage coverage_top coverage_runs elab model mutants synth \
-  formal gl pnr arr_full clean
+  formal gl pnr arr_full clean att_lint att_test att_elab att_synth att_mutants
 
 all: ci
 
@@ -20,7 +20,7 @@ all: ci
 # mutants share the same job slots. The proofs start once the top-level bench is built,
 # because their long tasks would hold most of the slots through its C++ compile. The
 # coverage runs then take that build. .WAIT needs GNU make 4.4.
-ci: lint elab mutants ci_checks
+ci: lint elab mutants ci_checks att_lint att_elab att_test
 ci_checks: coverage_top .WAIT coverage_runs formal
 
 # LINT
@@ -85,6 +85,10 @@ SYNTH_JOBS ?= 4
 synth:
 	bash syn/synth/run.sh $(BUILD)/synth/run $(SYNTH_JOBS)
 
+# The attention engine at 2.5 ns, with the score cell and the PV lane timed alone.
+att_synth:
+	BLOCK=att bash syn/synth/run.sh $(BUILD)/synth/att $(SYNTH_JOBS)
+
 # GATE-LEVEL CHECK
 # The 4x4 netlist from unknown state in Icarus. GL_STEPS=sim reuses the last netlist,
 # and GL_STEPS=rtl runs the same testbench on the RTL in Verilator.
@@ -111,6 +115,38 @@ pnr:
 ARR_FULL_UNITS ?= $(if $(filter passed,$(shell cat $(BUILD)/pnr/mxu_pe/status 2>/dev/null)),,mxu_pe:4) mxu_arr:16
 arr_full:
 	PNR_JOBS=1 PNR_STOP=grt bash syn/pnr/run.sh $(BUILD)/pnr $(ARR_FULL_UNITS)
+
+# ATTENTION ENGINE
+# The engine builds from its own file list, without the MXU's top.
+ATT_TOP   := mxu_att_top
+ATT_FILES := rtl/mxu_att.f
+
+att_lint:
+	@echo "att lint: verilator"
+	@$(VERILATOR) --lint-only -Wall -Mdir $(BUILD)/att_lint --top-module $(ATT_TOP) -f $(ATT_FILES)
+	@echo "att lint: slang"
+	@$(SLANG) -q -Werror --top $(ATT_TOP) -f $(ATT_FILES)
+	@echo "att lint: clean"
+
+att_test:
+	+BLOCK=att bash dv/scripts/run_tests.sh $(BUILD)/att_test
+
+# The engine's rows of dv/mutants/att_mutants.tsv against their benches and tests.
+att_mutants:
+	+BLOCK=att bash dv/mutants/run.sh $(BUILD)/att_mutants $(MUTANTS)
+
+att_elab:
+	@mkdir -p $(BUILD)/att_elab
+	@stem=$(BUILD)/att_elab/elab; \
+	echo "att elab: yosys"; \
+	$(YOSYS) -q -l $$stem.log \
+	  -p "read_slang --top $(ATT_TOP) -f $(ATT_FILES)" \
+	  -p "script syn/elab.ys" \
+	  -p "write_rtlil $$stem.il" \
+	  || { tail -n 20 $$stem.log; exit 1; }; \
+	! grep 'Warning:' $$stem.log || exit 1; \
+	! grep -nE "^  connect .*[0-9]+'[01xz]*[xz]" $$stem.il || { echo "att elab: undriven bits in $$stem.il"; exit 1; }
+	@echo "att elab: clean"
 
 clean:
 	rm -rf $(BUILD)

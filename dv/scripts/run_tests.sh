@@ -6,8 +6,27 @@ shift
 jobs=${JOBS:-$(nproc)}
 limit=${TEST_TIMEOUT:-300}
 # CXX_OPT (for example -O0) sets the C++ optimization of every build.
-known_list=dv/tests/known_issues.txt
-top_list=dv/tests/tests.list
+# BLOCK=att runs the attention engine's benches and tests instead of the MXU's.
+block=${BLOCK:-mxu}
+case $block in
+  mxu)
+    unit_root=dv/unit
+    top_bench=dv/tb/tb_top.sv
+    top_build="top tb_top -f rtl/mxu.f -f dv/tb/tb.f"
+    known_list=dv/tests/known_issues.txt
+    top_list=dv/tests/tests.list
+    prefix=
+    ;;
+  att)
+    unit_root=dv/att_unit
+    top_bench=dv/att_tb/tb_att_top.sv
+    top_build="top tb_att_top -f rtl/mxu_att.f -f dv/att_tb/tb.f"
+    known_list=dv/att_tests/known_issues.txt
+    top_list=dv/att_tests/tests.list
+    prefix="att: "
+    ;;
+  *) echo "BLOCK must be mxu or att"; exit 1 ;;
+esac
 coverage=${COVERAGE:-0}
 # STEPS=top makes the top-level build alone, and a later STEPS=run into the same folder
 # takes that build. make ci builds the top-level bench this way ahead of the proofs.
@@ -35,9 +54,15 @@ fi
 
 # TEST TABLE
 # builds.txt: build top file-lists...  runs.txt: test build seed plusargs...
-for dir in dv/unit/*/; do
+for dir in "$unit_root"/*/; do
   [[ -d $dir ]] || continue
   unit=$(basename "$dir")
+  # An engine bench names every file it needs in its own list.
+  if [[ $block == att ]]; then
+    echo "unit_$unit tb_att_$unit -f ${dir}tb.f" >>"$out/builds.txt"
+    echo "tb_att_$unit unit_$unit 1" >>"$out/runs.txt"
+    continue
+  fi
   # A part of a unit (res_lane) takes the list of its unit (res).
   lists="-f rtl/mxu_common.f"
   part=$unit
@@ -61,8 +86,8 @@ for dir in dv/unit/*/; do
   fi
 done
 
-if [[ -f dv/tb/tb_top.sv ]]; then
-  echo "top tb_top -f rtl/mxu.f -f dv/tb/tb.f" >>"$out/builds.txt"
+if [[ -f $top_bench ]]; then
+  echo "$top_build" >>"$out/builds.txt"
   [[ -f $top_list ]] || { echo "missing $top_list"; exit 1; }
   grep -vE '^\s*(#|$)' "$top_list" | while read -r test seed plusargs; do
     echo "$test.$seed top $seed +TEST=$test +SEED=$seed $plusargs" >>"$out/runs.txt"
@@ -116,7 +141,7 @@ run_one() {
   shift 3
   local log=$out/logs/$test.log status=$out/status/$test
   if [[ $build == - ]]; then
-    echo "FAIL no testbench dv/tb/tb_top.sv" >"$status"
+    echo "FAIL no testbench $top_bench" >"$status"
     return 0
   fi
   if [[ $(cat "$out/status/build_$build" 2>/dev/null) != 0 ]]; then
@@ -222,6 +247,6 @@ if ((coverage)); then
   fi
 fi
 
-echo "$waived known-issue failures"
-echo "$passed passed, $failed failed"
+echo "$prefix$waived known-issue failures"
+echo "$prefix$passed passed, $failed failed"
 ((failed == 0 && covered == 0))
