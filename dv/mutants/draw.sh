@@ -1,9 +1,12 @@
 #!/usr/bin/env bash
 set -euo pipefail
 
-table=dv/mutants/mutants.tsv
 operators=dv/mutants/operators.txt
 top_test=${1:-}
+# BLOCK=att draws the attention engine's rows into a table of their own.
+block=${BLOCK:-mxu}
+table=dv/mutants/mutants.tsv
+[[ $block == att ]] && table=dv/mutants/att_mutants.tsv
 
 # QUOTAS
 # Rows per unit and class. The first draw took 15 control and 15 datapath rows. In trf,
@@ -29,6 +32,20 @@ arr datapath 3
 pe control 1 tb_arr"
 control_words='valid|ready|busy|state|count|ptr|addr|_en\b|enable|step|ctl|drain|zero|sel|tag|start|last|chain|wr_|rd_'
 
+# The engine's draw takes 15 control and 15 datapath rows. cmd, walk, mem and csr are
+# control units. In the other units a line counts as control when it names a control signal.
+if [[ $block == att ]]; then
+  quotas="att_cmd control 4
+att_walk control 4
+att_mem control 4
+att_csr control 1
+att_kvb control 2
+att_qk datapath 4
+att_smx datapath 4
+att_pv datapath 4
+att_out datapath 3"
+fi
+
 # DRAW_LINES (file:first-last, several separated by blanks) holds a draw to those line
 # ranges, for lines that the open draws never reached.
 range=${DRAW_LINES:-}
@@ -44,7 +61,7 @@ random_bytes() {
 line_class() {
   local unit=$1 text=$2
   case $unit in
-    seq | ldst | csr) echo control ;;
+    seq | ldst | csr | att_cmd | att_walk | att_mem | att_csr) echo control ;;
     dp) echo datapath ;;
     *) grep -qE "$control_words" <<<"$text" && echo control || echo datapath ;;
   esac
@@ -119,8 +136,12 @@ catching_test() {
     echo "tb_${module#mxu_}"
     return
   fi
+  if [[ -d dv/att_unit/${module#mxu_att_} ]]; then
+    echo "tb_${module#mxu_}"
+    return
+  fi
   local bench
-  bench=$(instantiates "$module" dv/unit/*/tb_*.sv | head -n 1)
+  bench=$(instantiates "$module" dv/unit/*/tb_*.sv dv/att_unit/*/tb_*.sv | head -n 1)
   if [[ -n $bench ]]; then
     basename "$bench" .sv
     return
@@ -148,6 +169,8 @@ next_id=$(($(rows | cut -f 1 | tr -d m | sort -n | tail -n 1 | sed 's/^0*//') + 
 while read -r unit class want test; do
   files=("rtl/mxu_$unit.sv")
   [[ -f rtl/mxu_$unit.f ]] && mapfile -t files < <(grep -v '_pkg\.sv$' "rtl/mxu_$unit.f")
+  # An engine unit is its own file and the files of its parts (mxu_att_qk_cell.sv).
+  [[ $block == att ]] && mapfile -t files < <(ls "rtl/mxu_$unit.sv" rtl/mxu_"$unit"_*.sv 2>/dev/null | grep -v '_pkg\.sv$')
   ready=1
   for file in "${files[@]}"; do
     [[ -f $file && -n $(catching_test "$file") ]] || ready=0

@@ -3,8 +3,17 @@ set -euo pipefail
 
 out=$(realpath -m "${1:?build folder}")
 shift
+# BLOCK=att runs the attention engine's table against its benches and tests.
+block=${BLOCK:-mxu}
+export BLOCK=$block
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
+prefix=
+if [[ $block == att ]]; then
+  table=dv/mutants/att_mutants.tsv
+  waivers=dv/mutants/att_waivers.tsv
+  prefix="att "
+fi
 parallel=${PARALLEL:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-480}
 export UNIT_SIZE=${MUTANT_SIZE:-4}
@@ -202,6 +211,6 @@ while IFS=$'\t' read -r id file _ _ _ test; do
   printf '%-4s %-10s %s (%s)\n' "$id" "${verdict%%|*}" "${verdict#*|}" "$where"
 done <"$out/rows.tsv"
 
-echo "mutants: ROWS = COLS = $UNIT_SIZE, C++ $CXX_OPT, ${slots[1]:-shared} job slots, $((SECONDS - start)) s"
-echo "$killed killed, $survived survived, $waived waived, $undecided without a verdict"
+echo "${prefix}mutants: ROWS = COLS = $UNIT_SIZE, C++ $CXX_OPT, ${slots[1]:-shared} job slots, $((SECONDS - start)) s"
+echo "$prefix$killed killed, $survived survived, $waived waived, $undecided without a verdict"
 ((survived == 0 && undecided == 0))
