@@ -3,6 +3,8 @@ set -euo pipefail
 
 out=$(realpath -m "$1")
 jobs=${2:-4}
+# BLOCK=att synthesizes the attention engine instead of the MXU.
+block=${BLOCK:-mxu}
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 
 # SNAPSHOT
@@ -36,36 +38,59 @@ map_module() {
     /usr/bin/time -f "$top synth %e s %M KB" -a -o time.txt \
     yosys -q -l "net/$top.log" -c syn/synth/synth.tcl > /dev/null
   [[ " $leaves " == *" $top "* ]] && model=net/$top.lib
-  [ "$top" = mxu_top ] && return
+  [ "$top" = "$block_top" ] && return
   STA_TOP=$top STA_NETLISTS=net/$top.v STA_OUT=net/$top STA_GROUPS=$4 STA_MODEL=$model \
     /usr/bin/time -f "$top sta %e s %M KB" -a -o time.txt \
     sta -no_init -exit syn/synth/sta.tcl > "net/$top.sta.log" 2>&1
 }
 export -f map_module
 
+# BLOCK SETTINGS
+# Each unit is mapped once with the repeated cells as black boxes, so every repeated
+# module is synthesized a single time. A leaf line gives the module, the modules kept
+# inside it and its endpoint groups.
+if [[ $block == att ]]; then
+  block_top=mxu_att_top
+  # The engine's list with the RAM and clock-gate wrappers that map onto ASAP7 cells.
+  sed -e 's|^rtl/mxu_ram_1r1w.sv$|syn/synth/mxu_ram_1r1w.sv|' \
+    -e 's|^rtl/mxu_clkgate.sv$|syn/synth/mxu_clkgate.sv|' rtl/mxu_att.f > syn/synth/att_syn.f
+  export SYN_FILES=syn/synth/att_syn.f
+  export leaves="mxu_att_qk_cell mxu_att_pv_lane"
+  leaf_lines='mxu_att_qk_cell "" "" ""
+mxu_att_pv_lane "" "" ""'
+  units="mxu_att_cmd mxu_att_walk mxu_att_mem mxu_att_kvb mxu_att_qk mxu_att_smx mxu_att_pv \
+mxu_att_out mxu_att_csr"
+  block_groups="qk_cell u_qk/*u_cell*/* pv_lane u_pv/*u_lane*/* cmd u_cmd/* walk u_walk/* \
+mem u_mem/* kvb u_kvb/* qk u_qk/* smx u_smx/* pv u_pv/* out u_out/* csr u_csr/*"
+else
+  block_top=mxu_top
+  export leaves="mxu_pe mxu_res_lane"
+  leaf_lines='mxu_pe "" mxu_fpal "sum sum_r* carry carry_r* fpal u_fpal/*"
+mxu_res_lane "" "" "cpa *1_r* add *2_r*"'
+  units="mxu_seq mxu_trf mxu_unpk mxu_arr mxu_res mxu_ldst mxu_csr"
+  block_groups="pe u_arr/*u_pe/* res_lane u_res/*u_lane/* res_tiles u_res/*u_ctile* \
+seq u_seq/* ldst u_ldst/* trf u_trf/* unpk u_unpk/* res u_res/* csr u_csr/*"
+fi
+export block_top
+
 # LEAF AND UNIT RUNS
-# Each unit is mapped once with the array cell and the FP lane as black boxes, so
-# every repeated module is synthesized a single time.
-export leaves="mxu_pe mxu_res_lane"
-units="mxu_seq mxu_trf mxu_unpk mxu_arr mxu_res mxu_ldst mxu_csr"
-{
-  echo 'mxu_pe "" mxu_fpal "sum sum_r* carry carry_r* fpal u_fpal/*"'
-  echo 'mxu_res_lane "" "" "cpa *1_r* add *2_r*"'
-} | xargs -P "$jobs" -L 1 bash -c 'map_module "$@"' map_module
-export STA_MODEL_LIBS="$out/net/mxu_pe.lib $out/net/mxu_res_lane.lib"
+echo "$leaf_lines" | xargs -P "$jobs" -L 1 bash -c 'map_module "$@"' map_module
+STA_MODEL_LIBS=""
+for leaf in $leaves; do
+  STA_MODEL_LIBS+=" $out/net/$leaf.lib"
+done
+export STA_MODEL_LIBS
 for unit in $units; do
   echo "$unit \"$leaves\" \"\" \"\""
 done | xargs -P "$jobs" -L 1 bash -c 'map_module "$@"' map_module
 
 # BLOCK
-map_module mxu_top "$units" "" ""
+map_module "$block_top" "$units" "" ""
 netlists=""
-for unit in $units mxu_top; do
+for unit in $units $block_top; do
   netlists+=" net/$unit.v"
 done
-STA_TOP=mxu_top STA_NETLISTS=$netlists STA_OUT=block STA_GROUPS="\
-pe u_arr/*u_pe/* res_lane u_res/*u_lane/* res_tiles u_res/*u_ctile* \
-seq u_seq/* ldst u_ldst/* trf u_trf/* unpk u_unpk/* res u_res/* csr u_csr/*" \
+STA_TOP=$block_top STA_NETLISTS=$netlists STA_OUT=block STA_GROUPS=$block_groups \
   /usr/bin/time -f "block sta %e s %M KB" -a -o time.txt \
   sta -no_init -exit syn/synth/sta.tcl > block.sta.log 2>&1
 cat time.txt block.groups.txt

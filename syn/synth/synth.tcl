@@ -2,7 +2,8 @@ yosys -import
 
 # SETTINGS
 # SYN_TOP is the module to map, SYN_BLACKBOXES the modules mapped in their own runs,
-# SYN_KEEP the modules kept as one shared level inside this run.
+# SYN_KEEP the modules kept as one shared level inside this run, and SYN_FILES the file
+# list (the MXU's by default).
 set top $::env(SYN_TOP)
 set out $::env(SYN_OUT)
 set blackboxes [expr {[info exists ::env(SYN_BLACKBOXES)] ? $::env(SYN_BLACKBOXES) : ""}]
@@ -24,8 +25,9 @@ foreach cell $dont_use {
 read_liberty -overwrite -setattr liberty_cell -lib {*}[concat $libs $macro_libs]
 
 # ELABORATION
+set files [expr {[info exists ::env(SYN_FILES)] ? $::env(SYN_FILES) : "syn/synth/mxu_syn.f"}]
 set slang_args [list -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions \
-  --top $top -f syn/synth/mxu_syn.f]
+  --top $top -f $files]
 foreach module $blackboxes {
   lappend slang_args --blackboxed-module $module
 }
@@ -60,7 +62,7 @@ opt -purge
 # CELL MAPPING
 source syn/synth/map_cells.tcl
 mxu_map_cells $out $lib_args $dont_use_args
-if {$top eq "mxu_top"} {
+if {$top eq "mxu_top" || $top eq "mxu_att_top"} {
   insbuf -buf BUFx2_ASAP7_75t_R A Y
 }
 
