@@ -55,6 +55,11 @@ module mxu_att_mem
   localparam int SRC_Q = 2;
   localparam int SRC_BT = 3;
   localparam int SRC_KV = 4;
+  localparam int N_RSP = 4;  // response outputs
+  localparam int RSP_DESC = 0;
+  localparam int RSP_Q = 1;
+  localparam int RSP_BT = 2;
+  localparam int RSP_KV = 3;
 
   typedef struct packed {
     stream_e   stream;
@@ -107,6 +112,8 @@ module mxu_att_mem
   logic                      rsp_take;
   logic                      rsp_read;
   att_rd_rsp_t               rsp_out;
+  att_rd_rsp_t               rsp_out_r;
+  logic        [  N_RSP-1:0] rsp_stream_r;
 
   // fault records
   att_fault_t  [N_BANKS-1:0] rec_r;
@@ -285,14 +292,39 @@ module mxu_att_mem
     rsp_out.dest = rsp_entry.dest;
     rsp_out.data = rsp_r.data;
     rsp_out.fault = rsp_r.fault;
-    o_desc_rsp = rsp_out;
-    o_q_rsp = rsp_out;
-    o_bt_rsp = rsp_out;
-    o_kv_rsp = rsp_out;
-    o_desc_rsp.valid = rsp_take && rsp_entry.stream == STREAM_DESC;
-    o_q_rsp.valid = rsp_take && rsp_entry.stream == STREAM_Q;
-    o_bt_rsp.valid = rsp_take && rsp_entry.stream == STREAM_BT;
-    o_kv_rsp.valid = rsp_take && (rsp_entry.stream == STREAM_K || rsp_entry.stream == STREAM_V);
+  end
+
+  // RESPONSE OUTPUTS
+  // The routed response is registered once more, because the tag table read and the slot
+  // bookkeeping of kvb and the walker do not fit in one cycle together. A response held here
+  // still counts as outstanding for its bank.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      rsp_stream_r <= '0;
+    end else begin
+      rsp_stream_r[RSP_DESC] <= rsp_take && rsp_entry.stream == STREAM_DESC;
+      rsp_stream_r[RSP_Q] <= rsp_take && rsp_entry.stream == STREAM_Q;
+      rsp_stream_r[RSP_BT] <= rsp_take && rsp_entry.stream == STREAM_BT;
+      rsp_stream_r[RSP_KV]   <= rsp_take &&
+          (rsp_entry.stream == STREAM_K || rsp_entry.stream == STREAM_V);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rsp_take) begin
+      rsp_out_r <= rsp_out;
+    end
+  end
+
+  always_comb begin
+    o_desc_rsp       = rsp_out_r;
+    o_q_rsp          = rsp_out_r;
+    o_bt_rsp         = rsp_out_r;
+    o_kv_rsp         = rsp_out_r;
+    o_desc_rsp.valid = rsp_stream_r[RSP_DESC];
+    o_q_rsp.valid    = rsp_stream_r[RSP_Q];
+    o_bt_rsp.valid   = rsp_stream_r[RSP_BT];
+    o_kv_rsp.valid   = rsp_stream_r[RSP_KV];
   end
 
   // TAG TABLE
@@ -328,11 +360,12 @@ module mxu_att_mem
 
   always_comb begin
     for (int b = 0; b < N_BANKS; b++) begin
-      o_bank_busy[b] = |(busy_r & (b == 0 ? ~tag_bank : tag_bank));
+      o_bank_busy[b] = |(busy_r & (b == 0 ? ~tag_bank : tag_bank)) ||
+          (|rsp_stream_r && rsp_out_r.bank == 1'(b));
     end
   end
 
-  assign o_quiet = !(|busy_r);
+  assign o_quiet = !(|busy_r) && !(|rsp_stream_r);
 
   // AGE MATRIX
   // A new tag is younger than every busy tag. Bits of free tags are stale and always

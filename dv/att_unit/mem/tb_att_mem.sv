@@ -143,6 +143,7 @@ module tb_att_mem;
   bit lsu_held[N_TAGS];
   rsp_rec_t rsp_on_port[$];  // on the port this cycle
   rsp_rec_t rsp_routed[$];  // in the response register this cycle
+  rsp_rec_t rsp_out_stage[$];  // read responses in the output register this cycle
 
   rec_t rec[N_BANKS];
   bit stop[N_BANKS];
@@ -218,6 +219,9 @@ module tb_att_mem;
   function automatic bit bank_outstanding(int b);
     for (int t = 0; t < N_TAGS; t++) begin
       if (tag_busy[t] && reqs[tag_id[t]].bank == 1'(b)) return 1;
+    end
+    foreach (rsp_out_stage[i]) begin
+      if (reqs[rsp_out_stage[i].id].bank == 1'(b)) return 1;
     end
     return 0;
   endfunction
@@ -301,6 +305,7 @@ module tb_att_mem;
     for (int t = 0; t < N_TAGS; t++) tag_busy[t] = 0;
     port_fifo.delete();
     rsp_routed.delete();
+    rsp_out_stage.delete();
     for (int b = 0; b < N_BANKS; b++) begin
       rec[b]  = '{0, STREAM_DESC, '0, '0, 0};
       stop[b] = 0;
@@ -349,7 +354,7 @@ module tb_att_mem;
              ));
       end
     end
-    if (quiet != (n_busy() == 0)) fail($sformatf("quiet %0b", quiet));
+    if (quiet != (n_busy() == 0 && rsp_out_stage.size() == 0)) fail($sformatf("quiet %0b", quiet));
 
     // routed responses
     begin
@@ -358,19 +363,19 @@ module tb_att_mem;
       att_rd_rsp_t got;
       rs = '{STREAM_DESC, STREAM_Q, STREAM_BT, STREAM_K};
       for (int i = 0; i < 4; i++) expect_valid[i] = 0;
-      if (rsp_routed.size() > 0 && !rsp_routed[0].stale) begin
-        req_t r = reqs[rsp_routed[0].id];
+      if (rsp_out_stage.size() > 0) begin
+        req_t r = reqs[rsp_out_stage[0].id];
         if (!r.write) begin
           got = routed_out(r.stream);
           for (int i = 0; i < 4; i++) begin
             if (rs[i] == r.stream || (rs[i] == STREAM_K && r.stream == STREAM_V))
               expect_valid[i] = 1;
           end
-          if (got.bank != r.bank || got.dest != r.dest || got.fault != rsp_routed[0].fault ||
-              (!rsp_routed[0].fault && got.data != rsp_routed[0].data)) begin
+          if (got.bank != r.bank || got.dest != r.dest || got.fault != rsp_out_stage[0].fault ||
+              (!rsp_out_stage[0].fault && got.data != rsp_out_stage[0].data)) begin
             fail($sformatf(
                  "response of request %0d routed with bank %0b dest %h fault %0b",
-                 rsp_routed[0].id,
+                 rsp_out_stage[0].id,
                  got.bank,
                  got.dest,
                  got.fault
@@ -459,12 +464,15 @@ module tb_att_mem;
     end
     if (n_busy() == N_TAGS) n_full++;
 
-    // response register: free the tag and merge a fault
+    // response register: free the tag, merge a fault and pass a read response to the output
+    // register
+    rsp_out_stage.delete();
     if (rsp_routed.size() > 0) begin
       rsp_rec_t rr = rsp_routed.pop_front();
       req_t r = reqs[rr.id];
       int b = int'(r.bank);
       tag_busy[rr.tag] = 0;
+      if (!r.write) rsp_out_stage.push_back(rr);
       if (rr.fault) begin
         if (r.write) n_fault_write++;
         else n_fault_read++;
