@@ -10,7 +10,8 @@ module tb_att_csr;
 
   localparam longint WATCHDOG_CYCLES = 68000000;
   localparam int RANDOM_CYCLES = 60000;
-  localparam int KV_CARRY_ROWS = (1 << 26) + 8;  // KV_BYTES_LO wraps after 2^26 rows
+  localparam int KV_CARRY_START = (1 << 26) - 8;  // KV_BYTES_LO wraps after 2^26 rows
+  localparam int KV_CARRY_ROWS = 16;
   localparam int N_STATUS = 4;
   localparam int N_REGS = 11;
   localparam logic [REG_ADDR_W-1:0] REG_ADDRS[N_REGS] = '{
@@ -534,12 +535,22 @@ module tb_att_csr;
     reset_rate = 0;
 
     // Carry from KV_BYTES_LO into KV_BYTES_HI, one K or V row a cycle
+    // The row count is placed just below the wrap of KV_BYTES_LO by a deposit into the unit,
+    // because counting up to it takes 2^26 cycles.
     random_traffic = 0;
     @(posedge clk);
     reg_valid  <= 1'b0;
     done_valid <= 1'b0;
-    kv_issue   <= 1'b1;
-    idle       <= 1'b0;
+    @(negedge clk);
+    $assertoff(0, u_csr);
+    u_csr.kv_rows_r = KV_CARRY_START;
+    model_kv_bytes = longint'(KV_CARRY_START) * 64;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton(0, u_csr);
+    @(posedge clk);
+    kv_issue <= 1'b1;
+    idle     <= 1'b0;
     repeat (KV_CARRY_ROWS) @(posedge clk);
     kv_issue <= 1'b0;
     idle     <= 1'b1;
