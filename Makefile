@@ -20,7 +20,7 @@ all: ci
 # mutants share the same job slots. The proofs start once the top-level bench is built,
 # because their long tasks would hold most of the slots through its C++ compile. The
 # coverage runs then take that build. .WAIT needs GNU make 4.4.
-ci: lint elab mutants ci_checks att_lint att_elab att_test
+ci: lint elab mutants ci_checks att_lint att_elab att_test att_mutants
 ci_checks: coverage_top .WAIT coverage_runs formal
 
 # LINT
