@@ -1,0 +1,186 @@
+Attention engine verification plan
+==================================
+
+The engine is verified by unit testbenches of its hardest units and by a class-based testbench of
+``mxu_att_top``. Both check against models written from the Attention engine interface document
+and specification, never from the RTL, and the testbench of the top opens no RTL body. Every test
+is self-checking, runs on a fixed seed from random initial state (``+verilator+rand+reset+2``)
+with assertions on, has a cycle watchdog and ends with one ``RESULT`` line. ``make att_test`` runs
+all of them through the house runner (``dv/scripts/run_tests.sh`` with ``BLOCK=att``), and
+``make ci`` runs that target beside the MXU's checks.
+
+Reference models
+----------------
+
+There are two independent models of the arithmetic, and each checks the other.
+
+- ``dv/att_tb/mxu_att_ref_model.sv`` is the transaction-level model in SystemVerilog (package
+  ``mxu_att_ref_pkg``). It takes a descriptor address and a memory image and gives the descriptor
+  check, the O rows to be written, the status and flags of a command without memory faults, and
+  the set of rows the command may read. Its sums are exact wide integers, and every rounding is
+  its own integer code. It builds the exp2 table from bounds and stops if an entry is not decided.
+- ``dv/att_scripts/att_ref.py`` is the second model, in Python with fractions, NumPy and
+  ml-dtypes for the FP8 decoding. ``dv/att_scripts/gen_att_cases.py`` writes 68 cases into
+  ``dv/att_tests/cases/`` (every format combination, G = 1 to 8, both D, every page size, masks,
+  special values, the scale and overflow cases, every descriptor error and its precedence) and
+  fails if a rounding step never meets a tie.
+- ``tb_att_ref_check`` reads those cases and compares the SystemVerilog model with them bit for
+  bit: every O element, l and r of every row, the range rows, the flags, the report and the exact
+  read set.
+
+Top-level testbench
+-------------------
+
+``dv/att_tb/tb_att_top.sv`` holds the engine, an interface with port assertions and the test
+classes of ``mxu_att_tb_pkg``.
+
+- The LSU model keeps a sparse memory image, answers after a latency that is uniform in a range
+  or fixed, in any order, at most one response a cycle, and drops ``i_mem_req_ready`` at random.
+  Reads return memory as it stands in the cycle in which they are taken, and writes take effect in
+  that cycle, so both follow request order. It faults chosen rows and drives ``i_mem_idle``.
+- Every request is checked: alignment, at most 32 outstanding, no tag reused while outstanding,
+  the request held until taken, and only rows that an unreported command may read (its
+  descriptor, Q rows, the block-table rows of its pages, and the K and V rows of its tokens in
+  range) or write (its O rows).
+- The scoreboard predicts each command from the reference model when it is taken (a fenced
+  command again once every earlier command has reported) and checks every O row written, that no
+  row is written twice, and every report (id, status, cause, stream, address, flags) in order. It
+  checks the stop rules of the interface: at most two requests of a command after its faulted
+  response or after an abort, none after a reset until ``i_mem_idle``, and no O row of a command
+  with a read fault.
+- The environment checks the reset rules (outputs low in reset, both ready outputs high in the
+  first cycle after it), ``o_idle`` against the commands in flight, and the abort rules (ready low
+  until the last ABORTED report, and high again within 16 cycles of the last response).
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - one_block
+     - 16 tokens, G = 8, D = 128, E4M3, FP32 output, fixed 4-cycle LSU; prints the latency
+   * - many_blocks, within_page, one_token, unaligned
+     - many blocks across pages of every size with scattered page numbers, a command inside one
+       page, one token, start and end not aligned to 16
+   * - g_sweep, d64, formats
+     - G = 1 to 8, D = 64, every combination of Q, K and V format with FP32 and BF16 output and
+       subnormal inputs
+   * - back_to_back
+     - 12 commands with the queue full, and requests of a command sent before the one ahead of it
+       reported
+   * - specials
+     - NaN and infinity in Q, K and V rows of tokens in range and masked, a scale that overflows t
+       (range flag and NaN row), an output that rounds to infinity (overflow flag), out_scale just
+       below 2^126 with l = 1/2 and zero V elements
+   * - regs
+     - the register table after commands: ID, CAPS, CTRL, STATUS and every counter, with clears
+   * - gating
+     - the same commands with GATE_EN 0 and 1 give equal results and equal cycles from acceptance
+       to report
+   * - errors, errors_bounds
+     - every descriptor rule alone at its boundary with the valid value beside it, a valid
+       command behind each error, and an erroneous command read ahead behind a long one
+   * - faults, faults_first, faults_last, faults_multi, faults_write, faults_prefetch
+     - a faulted read of each stream on the first and last row, several faults with the oldest
+       reported, faulted O writes, a fault while the next command's reads are out
+   * - abort_queued, abort_desc, abort_stream, abort_writes, abort_between, abort_fault
+     - abort in each phase, with a command taken in the first cycle the port is ready again
+   * - fence_q, fence_kv, fence_bt, unfenced_q, unfenced_kv, unfenced_bt
+     - a command writes O over the next command's Q rows, K and V rows or block-table row; with the
+       fence the reader sees the new data and sends nothing early, without it old or new data is
+       accepted row by row
+   * - reset_traffic, reset_abort, reset_fault, reset_state
+     - reset with many reads and O writes in flight, during an abort's drain and a fault drain,
+       ``i_mem_idle`` held low after it, a command offered in the first cycle after it, and the
+       reset values of the outputs
+   * - random
+     - random commands, latencies and backpressure, two seeds with aborts and a reset in the
+       middle of traffic
+   * - stream_d128, stream_d64, stream_page16, back_to_back_16, latency_one_block,
+       data_independence
+     - the targets of the specification (Targets below)
+   * - att_fence_write_rsp, att_fence_order, att_tag_reuse, att_reset_mid,
+       att_two_faults_younger_first, att_abort_drain, att_late_write_fault
+     - the counterexamples of the memory-protocol model's rejected rules, as the Attention engine
+       memory-protocol model document describes them
+
+Targets
+~~~~~~~
+
+Each target test fails below its target and prints its figure in a ``FIGURE`` line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Target
+   * - stream_d128, stream_d64, stream_page16
+     - K and V bytes read over the cycles from acceptance to report of one 4,096-token command at
+       G = 8 (D = 128, D = 64, and 16-token pages), LSU latency uniform 4 to 30, at least 60 B/cycle
+   * - back_to_back_16
+     - 16 commands of 1,024 tokens at G = 8, D = 128, from the first acceptance to the last
+       report, at least 56 B/cycle
+   * - latency_one_block
+     - a one-block command at G = 8, D = 128 with a fixed 4-cycle LSU reports at most 400 cycles
+       after it is taken; the D = 64 figure is printed
+   * - data_independence
+     - the same command with zeros, NaNs, masked tokens and other pages takes the same cycles
+
+Unit testbenches
+----------------
+
+Each unit bench has its own model of the unit's rules, or vectors from Python with fractions, and
+fails if a planned case never occurs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - What it checks
+   * - tb_att_cmd, tb_att_csr
+     - every descriptor rule and cause, report order and timing, queue full, abort in each phase,
+       reset in traffic; every register against a cycle model and the C header
+   * - tb_att_walk
+     - every request address and destination against a model of the address rule over every page
+       size, D, G and unaligned range, the K-ahead-of-V order, block-table rows, slot reservation
+       before request, stops, stub blocks, fence and grant backpressure, and the request rate
+   * - tb_att_kvb
+     - random rows in random order read back as slices, heads, closes, releases and flushes
+   * - tb_att_mem
+     - routing, tags, priority, the oldest-fault record with its retired-record case, read stop,
+       flush and the drop after reset against a random LSU
+   * - tb_att_qk
+     - score vectors from Python: subnormal and largest inputs of both formats, mixed formats,
+       cancellation, ties of s and of t, t overflow and subnormal, NaN and infinity in Q and K,
+       masks, back-to-back blocks, gating on and off with equal results and cycles
+   * - tb_att_smx
+     - every exp2 table entry, ties of x, p and l, n = 16 and 17, range limits, masks, every size
+       of m raise, rows at or above G, back-to-back blocks of two banks
+   * - tb_att_pv, tb_att_out
+     - PV lane vectors (special values, ties, O_old shifted by 0, 1, far and past the window, a
+       zero window sum giving a subnormal or a signed zero), the whole unit over several commands
+       with gating toggled; reciprocals and output rounding in FP32 and BF16, ties, overflow, the
+       read-stop case and backpressure
+   * - tb_att_ref_check
+     - the two reference models against each other
+
+Mutants
+-------
+
+``make att_mutants`` plants the 30 one-line faults of ``dv/mutants/att_mutants.tsv`` (15 in control
+logic, drawn with ``dv/mutants/draw.sh`` and ``BLOCK=att``) one at a time into a copy of the tree and
+runs the unit bench named in each row. These are deliberate test bugs, and the RTL never carries
+one. m17 and m26 of the first draw did not build and stay in the table as comments, and m31 and m32
+replaced them. m22 widens a sign extension that the frame width truncates, and
+``dv/mutants/att_m22_equiv.ys`` proves it equivalent, which is its waiver.
+
+Not yet done
+------------
+
+- Line, branch and cover-point coverage of the engine is not collected. ``make coverage`` covers
+  the MXU only.
+- The engine has no formal proofs.
+- No gate-level simulation and no layout of the engine has been run.
