@@ -292,11 +292,13 @@ module tb_att_out;
       read_stop[bank] = read_stop_job;
 
       // reciprocals, then the bank a few cycles later
+      // Job 1 finishes its bank before its reciprocals are ready, so out must hold the bank
+      // until they are.
       @(negedge clk);
       lfin = '{valid: 1'b1, bank: bank};
       @(negedge clk);
       lfin = '0;
-      repeat ($urandom_range(16, 40)) @(negedge clk);
+      repeat (job == 1 ? 2 : $urandom_range(16, 40)) @(negedge clk);
       obank_done  = '{valid: 1'b1, bank: bank};
       start_cycle = cycle;
       @(negedge clk);
