@@ -243,9 +243,10 @@ from the one-block test (``latency_one_block``) with a fixed 4-cycle LSU.
        held ahead of use
    * - mxu_att_mem
      - a grant takes the request into an output register, with a skid register behind it so that
-       the grant depends on registered state only; responses are registered before routing; a
-       read stop rises two cycles after the faulted response, and a tag is sent again at the
-       earliest three cycles after its response
+       the grant depends on registered state only; a response is registered before the tag table
+       read and again after it, so a unit sees it two cycles after the port; a read stop rises
+       two cycles after the faulted response, and a tag is sent again at the earliest three
+       cycles after its response
    * - mxu_att_kvb
      - a slice read returns its data in the next cycle; a block's head is valid in the cycle after
        its last arrival or its close, and its half-slots free in the cycle after the release
@@ -276,24 +277,24 @@ A one-block command at G = 8, D = 128 with a 4-cycle LSU, cycles after the comma
    * - descriptor request taken
      - 2
    * - descriptor response, launch
-     - 8, 9
+     - 9, 10
    * - first Q row request, first block-table row request
-     - 12, 28
+     - 13, 29
    * - first K row request
-     - 39
+     - 41
    * - K block complete, V block complete
-     - 77, 109
+     - 80, 112
    * - first score beat
-     - 152
+     - 155
    * - weights complete
-     - 194
+     - 197
    * - last O word in the accumulator RAM
-     - 265
+     - 268
    * - first and last O write request taken
-     - 271, 335
+     - 274, 338
    * - done report
-     - 342
+     - 345
 
 The Q rows go out ahead of the block-table row because mem gives Q the higher priority, and the
-first K row waits for the block-table response. The 342 cycles are within the 400 of the target,
-and at D = 64 the same command takes 222.
+first K row waits for the block-table response. The 345 cycles are within the 400 of the target,
+and at D = 64 the same command takes 225.

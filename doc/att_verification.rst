@@ -163,7 +163,7 @@ fails if a planned case never occurs.
      - PV lane vectors (special values, ties, O_old shifted by 0, 1, far and past the window, a
        zero window sum giving a subnormal or a signed zero), the whole unit over several commands
        with gating toggled; reciprocals and output rounding in FP32 and BF16, ties, overflow, the
-       read-stop case and backpressure
+       read-stop case, a bank finished before its reciprocals are ready, and backpressure
    * - tb_att_ref_check
      - the two reference models against each other
 
@@ -175,7 +175,9 @@ logic, drawn with ``dv/mutants/draw.sh`` and ``BLOCK=att``) one at a time into a
 runs the unit bench named in each row. These are deliberate test bugs, and the RTL never carries
 one. m17 and m26 of the first draw did not build and stay in the table as comments, and m31 and m32
 replaced them. m22 widens a sign extension that the frame width truncates, and
-``dv/mutants/att_m22_equiv.ys`` proves it equivalent, which is its waiver.
+``dv/mutants/att_m22_equiv.ys`` proves it equivalent, which is its waiver. m32 (a bank that
+finishes while out cannot start it is never held) first survived, because tb_att_out always
+gave the reciprocals time to finish, and the bench now finishes one bank early.
 
 Not yet done
 ------------
