@@ -14,6 +14,7 @@ rtl/mxu_att_qk_cell.sv
 rtl/mxu_att_qk_round.sv
 rtl/mxu_att_qk.sv
 rtl/mxu_att_smx.sv
+rtl/mxu_att_csa.sv
 rtl/mxu_att_pv_lane.sv
 rtl/mxu_att_pv.sv
 rtl/mxu_att_div.sv

@@ -39,17 +39,6 @@ module mxu_att_div
     STATE_ROUND  = 2'd3
   } state_e;
 
-  function automatic logic [LZC_W-1:0] leading_zeros(input logic [SIG_W-1:0] value);
-    logic [LZC_W-1:0] count;
-    count = LZC_W'(SIG_W);
-    for (int i = 0; i < SIG_W; i++) begin
-      if (value[i]) begin
-        count = LZC_W'(SIG_W - 1 - i);
-      end
-    end
-    return count;
-  endfunction
-
   // UNPACK
   logic                     num_sign;
   logic                     den_sign;
@@ -74,8 +63,8 @@ module mxu_att_div
   assign den_exp  = i_den[30-:EXP_W];
   assign num_sig  = {num_exp != '0, i_num[SIG_W-2:0]};
   assign den_sig  = {den_exp != '0, i_den[SIG_W-2:0]};
-  assign num_lead = leading_zeros(num_sig);
-  assign den_lead = leading_zeros(den_sig);
+  assign num_lead = LZC_W'(leading_zeros({num_sig, {(LEAD_W - SIG_W) {1'b1}}}));
+  assign den_lead = LZC_W'(leading_zeros({den_sig, {(LEAD_W - SIG_W) {1'b1}}}));
   assign num_zero = num_sig == '0;
   assign den_zero = den_sig == '0;
   assign num_inf  = num_exp == '1 && i_num[SIG_W-2:0] == '0;

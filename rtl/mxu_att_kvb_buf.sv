@@ -29,20 +29,10 @@ module mxu_att_kvb_buf
   localparam int SLICE_BITS = SLICE_BYTES * 8;
   localparam int BANK_SEL_W = $clog2(BANKS);
 
-  typedef logic [HALF_SLOT_W-1:0] half_slot_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [KV_ADDR_W-1:0] word_addr_t;
   typedef logic [BANK_SEL_W-1:0] bank_sel_t;
   typedef logic [BANKS-1:0][SLICE_BITS-1:0] bank_row_t;
-
-  function automatic half_slot_t ring_next(input half_slot_t slot, input logic two);
-    logic [HALF_SLOT_W:0] sum;
-    sum = {1'b0, slot} + (two ? (HALF_SLOT_W + 1)'(2) : (HALF_SLOT_W + 1)'(1));
-    if (int'(sum) >= N_HALF_SLOTS) begin
-      sum = sum - (HALF_SLOT_W + 1)'(N_HALF_SLOTS);
-    end
-    return half_slot_t'(sum);
-  endfunction
 
   logic clear;
   assign clear = !i_rst_n || i_flush;

@@ -22,7 +22,6 @@ module mxu_att_out_lane
   localparam int EXP_SUM_W = 11;
   localparam int SHIFT_W = 7;
   localparam int CSA_ROWS = SIG_W;
-  localparam int CSA_LEVELS = 7;
   localparam int BIAS_DOUBLE = 126;  // two biases less the product's binary point
   localparam int BF16_SIG_W = 8;
   localparam int EXP_MAX = 255;
@@ -41,52 +40,6 @@ module mxu_att_out_lane
     special_e                    special;
     logic signed [EXP_SUM_W-1:0] exp;      // biased, for a leading one at bit PROD_W-1
   } info_t;
-
-  function automatic int rows_after(input int rows);
-    return 2 * (rows / 3) + rows % 3;
-  endfunction
-
-  function automatic logic [1:0][PROD_W-1:0] compress(input logic [CSA_ROWS-1:0][PROD_W-1:0] rows);
-    logic [CSA_ROWS-1:0][PROD_W-1:0] level;
-    logic [CSA_ROWS-1:0][PROD_W-1:0] next;
-    int count;
-    int fill;
-    level = rows;
-    count = CSA_ROWS;
-    for (int step = 0; step < CSA_LEVELS; step++) begin
-      next = '0;
-      fill = 0;
-      for (int k = 0; k < CSA_ROWS; k += 3) begin
-        if (k + 2 < count) begin
-          next[fill] = level[k] ^ level[k+1] ^ level[k+2];
-          next[fill+1] = ((level[k] & level[k+1]) | (level[k] & level[k+2])
-              | (level[k+1] & level[k+2])) << 1;
-          fill += 2;
-        end else if (k < count) begin
-          next[fill] = level[k];
-          fill += 1;
-          if (k + 1 < count) begin
-            next[fill] = level[k+1];
-            fill += 1;
-          end
-        end
-      end
-      level = next;
-      count = rows_after(count);
-    end
-    return {level[1], level[0]};
-  endfunction
-
-  function automatic logic [LZC_W-1:0] leading_zeros(input logic [SIG_W-1:0] value);
-    logic [LZC_W-1:0] count;
-    count = LZC_W'(SIG_W);
-    for (int i = 0; i < SIG_W; i++) begin
-      if (value[i]) begin
-        count = LZC_W'(SIG_W - 1 - i);
-      end
-    end
-    return count;
-  endfunction
 
   // STAGE 1: PARTIAL PRODUCTS
   logic  [   EXP_W-1:0]             o_exp;
@@ -111,8 +64,8 @@ module mxu_att_out_lane
   assign r_inf  = r_exp == '1 && i_r[SIG_W-2:0] == '0;
   assign o_nan  = o_exp == '1 && i_o[SIG_W-2:0] != '0;
   assign r_nan  = r_exp == '1 && i_r[SIG_W-2:0] != '0;
-  assign o_lead = leading_zeros(o_sig);
-  assign r_lead = leading_zeros(r_sig);
+  assign o_lead = LZC_W'(leading_zeros({o_sig, {(LEAD_W - SIG_W) {1'b1}}}));
+  assign r_lead = LZC_W'(leading_zeros({r_sig, {(LEAD_W - SIG_W) {1'b1}}}));
 
   always_comb begin
     for (int i = 0; i < SIG_W; i++) begin
@@ -120,7 +73,14 @@ module mxu_att_out_lane
     end
   end
 
-  assign pair = compress(rows);
+  mxu_att_csa #(
+      .ROWS (CSA_ROWS),
+      .WIDTH(PROD_W)
+  ) u_csa (
+      .i_rows (rows),
+      .o_sum  (pair[0]),
+      .o_carry(pair[1])
+  );
 
   always_comb begin
     info.sign = i_o[31] ^ i_r[31];

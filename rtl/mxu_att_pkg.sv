@@ -52,6 +52,7 @@ package mxu_att_pkg;
   typedef logic [FP32_W-1:0] fp32_t;
   typedef logic [P_W-1:0] weight_t;
   typedef logic [BLOCK_TOKENS-1:0] token_mask_t;
+  typedef logic [HALF_SLOT_W-1:0] half_slot_t;
 
   // FORMAT CODES
   localparam logic [1:0] FP8_E4M3 = 2'd0;
@@ -108,12 +109,12 @@ package mxu_att_pkg;
   } att_cmd_t;
 
   typedef struct packed {
-    mxu_pkg::id_t     id;
-    status_e          status;
-    mxu_pkg::cause_t  cause;
-    stream_e          stream;
-    flags_t           flags;
-    addr_t            addr;
+    mxu_pkg::id_t    id;
+    status_e         status;
+    mxu_pkg::cause_t cause;
+    stream_e         stream;
+    flags_t          flags;
+    addr_t           addr;
   } att_done_t;
 
   // DESCRIPTOR, one little-endian row, the last field at byte 0
@@ -131,30 +132,30 @@ package mxu_att_pkg;
   } att_config_t;
 
   typedef struct packed {
-    att_config_t              cfg;
-    fp32_t                    out_scale;
-    fp32_t                    score_scale;
-    logic [31:0]              token_stride;
-    logic [TOKEN_IDX_W-1:0]   end_token;
-    logic [TOKEN_IDX_W-1:0]   start_token;
-    addr_t                    v_base;
-    addr_t                    k_base;
-    addr_t                    bt_addr;
-    addr_t                    o_addr;
-    addr_t                    q_addr;
+    att_config_t            cfg;
+    fp32_t                  out_scale;
+    fp32_t                  score_scale;
+    logic [31:0]            token_stride;
+    logic [TOKEN_IDX_W-1:0] end_token;
+    logic [TOKEN_IDX_W-1:0] start_token;
+    addr_t                  v_base;
+    addr_t                  k_base;
+    addr_t                  bt_addr;
+    addr_t                  o_addr;
+    addr_t                  q_addr;
   } att_desc_t;
 
   // CHECKED COMMAND CONTEXT, one per bank
   typedef struct packed {
     logic                   valid;
     mxu_pkg::id_t           id;
-    logic [G_W-1:0]         g;  // 1..8
+    logic [G_W-1:0]         g;             // 1..8
     logic                   d128;
     logic                   q_e5m2;
     logic                   k_e5m2;
     logic                   v_e5m2;
     logic                   out_bf16;
-    logic [2:0]             page_code;  // log2(tokens per page) - 4
+    logic [2:0]             page_code;     // log2(tokens per page) - 4
     logic [5:0]             page_shift;
     logic                   fence;
     addr_t                  q_addr;
@@ -256,19 +257,19 @@ package mxu_att_pkg;
 
   // qk to smx: four scaled scores of one row
   typedef struct packed {
-    logic                                    valid;
-    att_blk_t                                blk;
-    logic [ROW_SEL_W-1:0]                    row;
-    logic [1:0]                              group;  // tokens 4 group .. 4 group + 3
-    logic                                    q_nan;  // Q row `row` of the bank is not finite, rows < G only
-    logic                                    k_nan;  // an unmasked K row of the block is not finite
-    logic [SCORES_PER_BEAT-1:0][FP32_W-1:0]  t;
+    logic valid;
+    att_blk_t blk;
+    logic [ROW_SEL_W-1:0] row;
+    logic [1:0] group;  // tokens 4 group .. 4 group + 3
+    logic q_nan;  // Q row `row` of the bank is not finite, rows < G only
+    logic k_nan;  // an unmasked K row of the block is not finite
+    logic [SCORES_PER_BEAT-1:0][FP32_W-1:0] t;
   } att_score_t;
 
   // smx to pv: the weights of one block
   typedef struct packed {
-    att_blk_t                                  blk;
-    logic [G_MAX-1:0][RESCALE_W-1:0]           rescale;  // m - m_old, 0 on a first block
+    att_blk_t                                    blk;
+    logic [G_MAX-1:0][RESCALE_W-1:0]             rescale;  // m - m_old, 0 on a first block
     logic [G_MAX-1:0][BLOCK_TOKENS-1:0][P_W-1:0] p;
   } att_pblk_t;
 
@@ -286,9 +287,9 @@ package mxu_att_pkg;
   } att_rows_t;
 
   typedef struct packed {
-    logic                  valid;
-    logic                  bank;
-    logic [O_ADDR_W-1:0]   addr;
+    logic                valid;
+    logic                bank;
+    logic [O_ADDR_W-1:0] addr;
   } att_o_rd_t;
 
   typedef struct packed {
@@ -320,6 +321,38 @@ package mxu_att_pkg;
   localparam fp32_t FP32_QNAN = 32'h7FC0_0000;
   localparam logic [15:0] BF16_QNAN = 16'h7FC0;
 
+  // LEADING ZEROS
+  // The count takes a fixed 128-bit value. A caller places its value at the top and fills the
+  // bits below with ones, so a zero value counts its own width.
+  localparam int LEAD_W = 128;
+  localparam int LEAD_COUNT_W = $clog2(LEAD_W);
+
   /* verilator lint_on UNUSEDPARAM */
+
+  // At level l, node k holds the count of bits k 2^l to (k + 1) 2^l - 1. A pair merges into
+  // the count of its upper node, or the upper width plus the lower count if the upper is empty.
+  function automatic logic [LEAD_COUNT_W-1:0] leading_zeros(input logic [LEAD_W-1:0] value);
+    logic [LEAD_W-1:0]                   found;
+    logic [LEAD_W-1:0][LEAD_COUNT_W-1:0] zeros;
+    found = value;
+    zeros = '0;
+    for (int level = 0; level < LEAD_COUNT_W; level++) begin
+      for (int k = 0; k < (LEAD_W >> (level + 1)); k++) begin
+        zeros[k] = found[2*k+1] ? zeros[2*k+1] : (zeros[2*k] | LEAD_COUNT_W'(1 << level));
+        found[k] = found[2*k+1] || found[2*k];
+      end
+    end
+    return zeros[0];
+  endfunction
+
+  // HALF-SLOT RING
+  function automatic half_slot_t ring_next(input half_slot_t slot, input logic two);
+    logic [HALF_SLOT_W:0] sum;
+    sum = {1'b0, slot} + (two ? (HALF_SLOT_W + 1)'(2) : (HALF_SLOT_W + 1)'(1));
+    if (int'(sum) >= N_HALF_SLOTS) begin
+      sum = sum - (HALF_SLOT_W + 1)'(N_HALF_SLOTS);
+    end
+    return half_slot_t'(sum);
+  endfunction
 
 endpackage

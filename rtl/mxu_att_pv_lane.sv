@@ -30,7 +30,6 @@ module mxu_att_pv_lane
   localparam int E4M3_OFFSET = 7;  // E4M3 units are 2^7 window units
   localparam int WIN_W = 54;  // signed window, LSB 2^-32
   localparam int CSA_ROWS = BLOCK_TOKENS + 1;  // products and the negation count
-  localparam int CSA_LEVELS = 6;
   localparam int NEG_W = $clog2(BLOCK_TOKENS + 1);
   localparam int FP_SIG_W = 24;
   localparam int FP_EXP_W = 8;
@@ -45,49 +44,12 @@ module mxu_att_pv_lane
   localparam int PLACE_OFFSET = 67;  // placement = biased exponent - rescale - 67
   localparam int POS_W = 18;
   localparam int LZC_W = 7;
-  localparam int LZC_PAD = 1 << LZC_W;
   localparam int EXP_TOP = 172;  // biased exponent of magnitude bit MAG_W-1
   localparam int DENORM_W = 2 * FP_SIG_W + 2;
   localparam int DENORM_MAX = FP_SIG_W + 2;
 
   typedef logic [WIN_W-1:0] win_t;
   typedef logic [FRAME_W-1:0] frame_t;
-
-  function automatic int rows_after(input int rows);
-    return 2 * (rows / 3) + rows % 3;
-  endfunction
-
-  // Carry-save tree of 3:2 counters down to two rows, modulo 2^WIN_W
-  function automatic logic [1:0][WIN_W-1:0] compress(input logic [CSA_ROWS-1:0][WIN_W-1:0] rows);
-    logic [CSA_ROWS-1:0][WIN_W-1:0] level;
-    logic [CSA_ROWS-1:0][WIN_W-1:0] next;
-    int count;
-    int fill;
-    level = rows;
-    count = CSA_ROWS;
-    for (int step = 0; step < CSA_LEVELS; step++) begin
-      next = '0;
-      fill = 0;
-      for (int k = 0; k < CSA_ROWS; k += 3) begin
-        if (k + 2 < count) begin
-          next[fill] = level[k] ^ level[k+1] ^ level[k+2];
-          next[fill+1] = ((level[k] & level[k+1]) | (level[k] & level[k+2])
-              | (level[k+1] & level[k+2])) << 1;
-          fill += 2;
-        end else if (k < count) begin
-          next[fill] = level[k];
-          fill += 1;
-          if (k + 1 < count) begin
-            next[fill] = level[k+1];
-            fill += 1;
-          end
-        end
-      end
-      level = next;
-      count = rows_after(count);
-    end
-    return {level[1], level[0]};
-  endfunction
 
   // Kogge-Stone sum, because a ripple carry across the frame misses the cycle
   function automatic frame_t frame_add(input frame_t a, input frame_t b, input logic carry_in);
@@ -116,22 +78,6 @@ module mxu_att_pv_lane
       prop = prop & (prop << span);
     end
     return half ^ {gen[WIN_W-2:0], 1'b0};
-  endfunction
-
-  // Leading-zero count as a tree of pairs. Ones pad the bottom, so a zero input counts
-  // MAG_W.
-  function automatic logic [LZC_W-1:0] leading_zeros(input logic [MAG_W-1:0] value);
-    logic [LZC_PAD-1:0]            empty;
-    logic [LZC_PAD-1:0][LZC_W-1:0] count;
-    empty = ~{value, {(LZC_PAD - MAG_W) {1'b1}}};
-    count = '0;
-    for (int level = 0; level < LZC_W; level++) begin
-      for (int k = 0; k < (LZC_PAD >> (level + 1)); k++) begin
-        count[k] = empty[2*k+1] ? (count[2*k] | LZC_W'(1 << level)) : count[2*k+1];
-        empty[k] = empty[2*k+1] && empty[2*k];
-      end
-    end
-    return count[0];
   endfunction
 
   // CLOCK GATE
@@ -237,7 +183,14 @@ module mxu_att_pv_lane
     rows[BLOCK_TOKENS] = win_t'(neg_count);
   end
 
-  assign pair = compress(rows);
+  mxu_att_csa #(
+      .ROWS (CSA_ROWS),
+      .WIDTH(WIN_W)
+  ) u_csa (
+      .i_rows (rows),
+      .o_sum  (pair[0]),
+      .o_carry(pair[1])
+  );
 
   // Old output, zero on a first block
   logic                       a_sign;
@@ -407,7 +360,7 @@ module mxu_att_pv_lane
   logic [LZC_W-1:0] lead;
   logic [MAG_W-1:0] normal;
 
-  assign lead   = leading_zeros(magnitude5_r);
+  assign lead   = leading_zeros({magnitude5_r, {(LEAD_W - MAG_W) {1'b1}}});
   assign normal = magnitude5_r << lead;
 
   logic  [FP_SIG_W-1:0] sig6_r;

@@ -3,6 +3,9 @@ package mxu_att_qk_pkg;
 
   import mxu_att_pkg::FP32_W;
   import mxu_att_pkg::fp32_t;
+  import mxu_att_pkg::LEAD_W;
+  import mxu_att_pkg::LEAD_COUNT_W;
+  import mxu_att_pkg::leading_zeros;
 
   // Constants are shared by the score units and their testbench.
   /* verilator lint_off UNUSEDPARAM */
@@ -38,8 +41,6 @@ package mxu_att_qk_pkg;
   localparam int FP32_EXP_W = 8;
   localparam int FP32_BIAS = 127;
   localparam int EXP_W = 10;  // signed exponents inside the score lane
-  localparam int LZC_W = 128;
-  localparam int LZC_COUNT_W = $clog2(LZC_W);
 
   typedef struct packed {
     logic                    zero;
@@ -84,44 +85,19 @@ package mxu_att_qk_pkg;
     return opnd;
   endfunction
 
-  // LEADING ZEROS
-  // Tree count, node k of a level covers bits from the top down.
-  function automatic logic [LZC_COUNT_W-1:0] leading_zeros(logic [LZC_W-1:0] value);
-    logic [LZC_W-1:0]                  zero_lvl;
-    logic [LZC_W-1:0][LZC_COUNT_W-1:0] count_lvl;
-    logic [LZC_W-1:0]                  zero_nxt;
-    logic [LZC_W-1:0][LZC_COUNT_W-1:0] count_nxt;
-
-    zero_nxt  = '0;
-    count_nxt = '0;
-    for (int k = 0; k < LZC_W; k++) begin
-      zero_lvl[k]  = !value[LZC_W-1-k];
-      count_lvl[k] = '0;
-    end
-    for (int lvl = 0; lvl < LZC_COUNT_W; lvl++) begin
-      for (int k = 0; k < (LZC_W >> (lvl + 1)); k++) begin
-        zero_nxt[k] = zero_lvl[2*k] && zero_lvl[2*k+1];
-        count_nxt[k] = zero_lvl[2*k] ? (count_lvl[2*k+1] | LZC_COUNT_W'(1 << lvl)) : count_lvl[2*k];
-      end
-      zero_lvl  = zero_nxt;
-      count_lvl = count_nxt;
-    end
-    return count_lvl[0];
-  endfunction
-
   // SCALE
   // Subnormal scales are normalized here, so the lane multiply always sees a leading one.
   function automatic scale_t scale_normalize(fp32_t x);
-    scale_t                   scale;
-    logic   [ FP32_EXP_W-1:0] exp_field;
-    logic   [FP32_FRAC_W-1:0] frac;
-    logic   [LZC_COUNT_W-1:0] lz;
-    logic   [      LZC_W-1:0] padded;
-    logic   [ FP32_SIG_W-1:0] shifted;
+    scale_t                    scale;
+    logic   [  FP32_EXP_W-1:0] exp_field;
+    logic   [ FP32_FRAC_W-1:0] frac;
+    logic   [LEAD_COUNT_W-1:0] lz;
+    logic   [      LEAD_W-1:0] padded;
+    logic   [  FP32_SIG_W-1:0] shifted;
 
     exp_field = x[FP32_W-2-:FP32_EXP_W];
     frac = x[FP32_FRAC_W-1:0];
-    padded = {frac, {(LZC_W - FP32_FRAC_W) {1'b1}}};
+    padded = {frac, {(LEAD_W - FP32_FRAC_W) {1'b1}}};
     lz = leading_zeros(padded);
     shifted = {frac, 1'b0} << lz;
     scale.sign = x[FP32_W-1];

@@ -106,18 +106,18 @@ module mxu_att_qk_round
   end
 
   // STAGE 2: NORMALIZE S
-  logic        [LZC_COUNT_W-1:0] lz;
-  logic        [      MAG_W-1:0] norm;
+  logic        [LEAD_COUNT_W-1:0] lz;
+  logic        [       MAG_W-1:0] norm;
 
-  logic        [ FP32_SIG_W-1:0] sig2_r;
-  logic                          guard2_r;
-  logic                          sticky2_r;
-  logic signed [      EXP_W-1:0] exp2_r;
-  logic                          neg2_r;
-  logic                          zero2_r;
-  scale_t                        scale2_r;
+  logic        [  FP32_SIG_W-1:0] sig2_r;
+  logic                           guard2_r;
+  logic                           sticky2_r;
+  logic signed [       EXP_W-1:0] exp2_r;
+  logic                           neg2_r;
+  logic                           zero2_r;
+  scale_t                         scale2_r;
 
-  assign lz   = leading_zeros({mag1_r, {(LZC_W - MAG_W) {1'b1}}});
+  assign lz   = leading_zeros({mag1_r, {(LEAD_W - MAG_W) {1'b1}}});
   assign norm = mag1_r << lz;
 
   always_ff @(posedge i_clk) begin

@@ -119,15 +119,6 @@ module mxu_att_smx
     return (ptr == buffer_ptr_t'(BUFFERS - 1)) ? '0 : ptr + buffer_ptr_t'(1);
   endfunction
 
-  function automatic logic [LZC_W-1:0] leading_zeros(input logic [SUM_W-1:0] value);
-    logic [LZC_W-1:0] count;
-    count = LZC_W'(SUM_W);
-    for (int i = 0; i < SUM_W; i++) begin
-      if (value[i]) count = LZC_W'(SUM_W - 1 - i);
-    end
-    return count;
-  endfunction
-
   // BEAT PIPELINE CONTROL
   logic          [ STAGES-1:1] stage_valid_r;
   beat_t                       beat_r         [ST_ALIGN:ST_PACK];
@@ -461,7 +452,7 @@ module mxu_att_smx
   assign old_sig = {old_field != '0, l_old[FRAC_W-1:0]};
   assign old_exp = L_EXP_W'((old_field == '0) ? EXP_W'(1) : old_field) - L_EXP_W'(EXP_BIAS)
       - L_EXP_W'(beat_r[ST_NORM].rescale);
-  assign sum_zeros = leading_zeros(sum_r);
+  assign sum_zeros = LZC_W'(leading_zeros({sum_r, {(LEAD_W - SUM_W) {1'b1}}}));
   assign sum_sig = {sum_r << sum_zeros, (SIG_W - SUM_W)'(0)};
   assign sum_exp = SUM_EXP_TOP - L_EXP_W'(sum_zeros);
 

@@ -62,7 +62,6 @@ module mxu_att_walk
   typedef logic [OFFSET_W-1:0] offset_t;
   typedef logic [STRIDE_W-1:0] stride_t;
   typedef logic [TOKEN_W-1:0] token_t;
-  typedef logic [HALF_SLOT_W-1:0] half_slot_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [BT_WORDS-1:0][PAGE_NUM_W-1:0] bt_row_t;
 
@@ -105,15 +104,6 @@ module mxu_att_walk
     token_t     token;
     addr_t      addr;
   } kv_port_t;
-
-  function automatic half_slot_t ring_next(input half_slot_t slot, input logic two);
-    logic [HALF_SLOT_W:0] sum;
-    sum = {1'b0, slot} + (two ? (HALF_SLOT_W + 1)'(2) : (HALF_SLOT_W + 1)'(1));
-    if (int'(sum) >= N_HALF_SLOTS) begin
-      sum = sum - (HALF_SLOT_W + 1)'(N_HALF_SLOTS);
-    end
-    return half_slot_t'(sum);
-  endfunction
 
   function automatic logic slots_free(input logic [N_HALF_SLOTS-1:0] free, input half_slot_t slot,
                                       input logic two);

@@ -1,5 +1,5 @@
 # GOLD
-read_slang --top mxu_att_pv_lane gold/rtl/mxu_pkg.sv gold/rtl/mxu_att_pkg.sv gold/rtl/mxu_clkgate.sv gold/rtl/mxu_att_pv_lane.sv
+read_slang --top mxu_att_pv_lane gold/rtl/mxu_pkg.sv gold/rtl/mxu_att_pkg.sv gold/rtl/mxu_clkgate.sv gold/rtl/mxu_att_csa.sv gold/rtl/mxu_att_pv_lane.sv
 prep -top mxu_att_pv_lane
 # The clock-gate latch is the same on both sides, and the SAT proof takes no latch.
 async2sync
@@ -7,7 +7,7 @@ rename mxu_att_pv_lane gold
 design -stash gold
 
 # GATE
-read_slang --top mxu_att_pv_lane gate/rtl/mxu_pkg.sv gate/rtl/mxu_att_pkg.sv gate/rtl/mxu_clkgate.sv gate/rtl/mxu_att_pv_lane.sv
+read_slang --top mxu_att_pv_lane gate/rtl/mxu_pkg.sv gate/rtl/mxu_att_pkg.sv gate/rtl/mxu_clkgate.sv gate/rtl/mxu_att_csa.sv gate/rtl/mxu_att_pv_lane.sv
 prep -top mxu_att_pv_lane
 # The clock-gate latch is the same on both sides, and the SAT proof takes no latch.
 async2sync

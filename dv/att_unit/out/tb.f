@@ -1,5 +1,6 @@
 rtl/mxu_pkg.sv
 rtl/mxu_att_pkg.sv
+rtl/mxu_att_csa.sv
 rtl/mxu_att_div.sv
 rtl/mxu_att_out_lane.sv
 rtl/mxu_att_out.sv
