@@ -76,6 +76,9 @@ Ports
      - logic
      - the LSU holds no request of the engine
 
+Payload outputs (``o_done``, ``o_mem_req``, ``o_reg_rdata``) are undefined in cycles in which
+their valid is low.
+
 Commands
 --------
 
@@ -374,9 +377,9 @@ Memory order
 - A command's reads after its descriptor are not ordered after the O writes of earlier commands,
   unless its fence bit is set. A read of memory that an earlier command writes may then return the
   old or the new data, row by row.
-- With the fence bit set, no read of the command other than its descriptor is sent before every
-  earlier command has been reported, so every earlier O write has had its response. A fenced
-  command is therefore never started early.
+- With the fence bit set, no read of the command other than its descriptor is sent before the
+  cycle in which the last earlier command is reported, so every earlier O write has had its
+  response. A fenced command is therefore never started early.
 - The descriptor read of a command is never ordered after earlier writes. Software that writes a
   descriptor with the engine's own O must wait for the report of the writing command.
 - Two O rows of one command never share an address. The O rows of two commands with overlapping
@@ -404,10 +407,13 @@ Abort
 
 A pulse on ``i_abort`` stops every request, waits until every outstanding response has arrived,
 clears the engine, and then reports every command not yet reported as ABORTED, oldest first, one a
-cycle. ``o_cmd_ready`` is low from the cycle after the pulse until the last ABORTED report, and it is
-high again at most 16 cycles after the last outstanding response. An aborted command may have
-written any subset of its O rows. A report made in the cycle of the pulse stands, and an abort with
-nothing in the engine reports nothing.
+cycle. ``o_cmd_ready`` is low from the cycle after the pulse and rises in the cycle in which the
+last ABORTED report is shown, at most 16 cycles after the last outstanding response. A command
+taken in the cycle of the pulse is aborted too. After the pulse at most two requests that the
+engine had already taken into its output stage are sent. An aborted command may have written any
+subset of its O rows. A report decided in the cycle of the pulse is shown in the next cycle and
+stands, and an abort with nothing in the engine reports nothing. A second pulse during an abort
+has no effect.
 
 Reset
 -----
