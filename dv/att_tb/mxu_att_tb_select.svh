@@ -61,6 +61,10 @@ function automatic mxu_att_tb_test make_test(mxu_att_tb_env env, string name);
       random_test t = new(env);
       return t;
     end
+    "lsu_edges": begin
+      lsu_edges_test t = new(env);
+      return t;
+    end
     "fence_q", "fence_kv", "fence_bt", "unfenced_q", "unfenced_kv", "unfenced_bt": begin
       fence_test t = new(env, name, name.substr(name.len() - 2, name.len() - 1) == "kv" ? "kv" :
                          name.substr(name.len() - 1, name.len() - 1) == "q" ? "q" : "bt",

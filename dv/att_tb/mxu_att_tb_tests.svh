@@ -684,3 +684,25 @@ class random_test extends mxu_att_tb_test;
     for (int a = 0; a <= 'h2C; a += 4) env.reg_read(8'(a), data);
   endtask
 endclass
+
+// LSU EDGES
+// Latencies of 1 to 3 cycles, then latencies long enough that every tag is in use at once.
+class lsu_edges_test extends mxu_att_tb_test;
+  function new(mxu_att_tb_env env);
+    super.new(env, "lsu_edges");
+  endfunction
+
+  task body();
+    mxu_att_tb_cmd cmds[$];
+    env.cfg.random_latency(1, 3, 70);
+    for (int n = 0; n < 4; n++) cmds.push_back(env.push(rand_stim(3)));
+    env.wait_quiet();
+    env.cfg.random_latency(60, 90, 100);
+    cmds.push_back(env.push(stim(8, 1'b1, 1, 0, 128)));
+    env.wait_quiet();
+    foreach (cmds[n]) require_ok(cmds[n]);
+    require(env.lsu.max_open == N_TAGS,
+            $sformatf("at most %0d requests outstanding, never all %0d tags", env.lsu.max_open,
+                      N_TAGS));
+  endtask
+endclass
