@@ -99,6 +99,9 @@ Tests
    * - random
      - random commands, latencies and backpressure, two seeds with aborts and a reset in the
        middle of traffic
+   * - lsu_edges
+     - LSU latencies of 1 to 3 cycles with backpressure, then latencies of 60 to 90 cycles, with
+       all 32 tags outstanding at once
    * - stream_d128, stream_d64, stream_page16, back_to_back_16, latency_one_block,
        data_independence
      - the targets of the specification (Targets below)
