@@ -167,7 +167,12 @@ open block with the count it requested, gives every block that has a K half-slot
 and, if the command's last block was not yet reserved, reserves a stub block with no valid token
 and no rows as the command's last, so that the compute units finish the command's blocks in
 order. out writes nothing for a stopped bank. The fault record keeps the oldest faulted request of
-the bank by request order, which mem decides exactly with an age matrix over the outstanding tags.
+the bank by request order. mem decides it exactly with an age matrix over the outstanding tags and,
+beside each record, the set of outstanding tags older than the recorded request, because the
+recorded request has usually answered by the time a later response faults (memory-protocol model,
+AR-08 of the design review). mem grants no read of a stopped bank, and the walker withdraws a row
+it offers for one, so a command sends at most the two requests already in mem's output stage
+after its faulted response.
 
 Block-table reads
 ~~~~~~~~~~~~~~~~~

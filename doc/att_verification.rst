@@ -95,7 +95,8 @@ Tests
    * - reset_traffic, reset_abort, reset_fault, reset_state
      - reset with many reads and O writes in flight, during an abort's drain and a fault drain,
        ``i_mem_idle`` held low after it, a command offered in the first cycle after it, and the
-       reset values of the outputs
+       reset values of the outputs from random initial state (Verilator is two-state, so this
+       stands for the check that every control output is known after reset)
    * - random
      - random commands, latencies and backpressure, two seeds with aborts and a reset in the
        middle of traffic
