@@ -19,6 +19,10 @@ move through a 64-byte tagged, out-of-order port to the core's load-store unit.
               mxu_unpk (decode, Booth encode) -------------> mxu_arr (operand registers, 16x16 mxu_pe with mxu_fpal)
 ```
 
+The repository also holds an attention engine with a paged key-value cache (`mxu_att_top`), a
+companion block that can be placed without the MXU. It has its own file list, documents, tests and
+section below (Attention engine).
+
 ## Features
 
 - 1,024 INT8 or 2,048 INT4 multiply-accumulates a cycle, each operand signed or unsigned, with
@@ -52,6 +56,8 @@ The documents in doc/ are:
 - Design review, with the review findings and the tests that cover them.
 - Abiul-MXU verification plan, with the testbench and the test plan.
 - Memory-port protocol models, with the Murphi models of the memory-port protocol.
+- Attention engine specification, interface, design review, verification plan and
+  memory-protocol model, the documents of the attention engine (doc/att_*.rst).
 
 ## Running
 
@@ -60,18 +66,23 @@ run, coverage check, proof task and mutant.
 
 | target | what it does |
 |---|---|
-| make ci | lint, coverage (which runs the tests), elab, formal and mutants |
+| make ci | lint, coverage (which runs the tests), elab, formal and mutants, and the attention engine's att_lint, att_test, att_elab and att_mutants |
 | make lint | Verilator -Wall and slang on the full-size, 4x4 and 2x2 builds |
 | make test | every unit testbench and every top-level run of dv/tests/tests.list |
 | make coverage | the runs of make test built with line and user coverage, failing on a failed test, on less than 90% of the lines or branches of rtl/, or on a cover point of the test plan that is neither hit nor waived |
 | make elab | Yosys reads the design at 4x4 and 2x2 and checks for latches, loops, undriven and multiply driven nets |
 | make formal | SymbiYosys proofs on reduced builds (the array at 2x2 and 1x1, the sequencer at two rows), and the same properties as concurrent assertions in Verilator |
 | make mutants | the 40 one-line RTL faults of dv/mutants/mutants.tsv against their unit tests, and the proof of the waived row |
-| make model | the two Murphi models (needs the Debian package rumur), outside CI |
+| make model | the three Murphi models, two of the MXU's memory port and one of the attention engine's memory protocol (needs the Debian package rumur), outside CI |
 | make synth | full-size synthesis for ASAP7 and OpenSTA at the slow corner, outside CI |
 | make pnr | routed layout unit by unit at a 4x4 array in the OpenROAD flow for ASAP7, of every unit without a current record in syn/pnr/records, then the check of every record and make gl, outside CI |
 | make arr_full | mxu_arr at full size through global routing, with its wire figures, outside CI |
 | make gl | the 4x4 netlist from unknown state in Icarus with one INT8 tile multiply and the scan enable low, outside CI |
+| make att_lint | Verilator -Wall and slang on the attention engine (rtl/mxu_att.f) |
+| make att_test | the engine's unit testbenches (dv/att_unit) and every top-level run of dv/att_tests/tests.list |
+| make att_elab | Yosys reads the engine and checks for latches, loops, undriven and multiply driven nets |
+| make att_mutants | the 30 one-line RTL faults of dv/mutants/att_mutants.tsv against the engine's unit testbenches, and the proof of the waived row |
+| make att_synth | synthesis of the whole engine for ASAP7 and OpenSTA at the slow corner, outside CI |
 
 .ci/run calls `make -k -j N --output-sync=target ci`, where N is the number of cores. Lint, elab,
 mutants and the top-level build with coverage start together, and every build, C++ compile, test
@@ -97,8 +108,7 @@ passed on the release commit.
 The targets are those of the specification. Each figure names the target that measured it and
 the run in which it did. The last `.ci/run` ran `make ci`, in which `make coverage` runs the tests.
 The last `make synth` and `make gl` ran on the release commit, with VERSION 0x10, and the last
-`make pnr` is the layout of this tree (Layout). `make model` ran on an earlier tree with the same
-models.
+`make pnr` is the layout of this tree (Layout). `make model` ran on this tree.
 
 | figure | target | measured | measured by | run |
 |---|---|---|---|---|
@@ -221,9 +231,10 @@ cells on the older tree and 221,398 to 227,078 on this one, so a change of a few
 figure says nothing about the RTL. Both netlists passed the simulation step of `make gl`. The release netlist, which differs from
 the tree with the scan enable only in the VERSION constant, has 228,497 cells.
 
-`make model` checks the two Murphi models of the memory-port protocol. It passed on an earlier
-tree with the same models (86 s), with the state counts of the Sizes and results section of the
-Memory-port protocol models, and each of its nine rejected rules gave a counterexample.
+`make model` checks the two Murphi models of the memory-port protocol and the attention engine's
+model of its memory protocol. It passed on this tree in 113 s, with the state counts of the Sizes
+and results section of the Memory-port protocol models, and each of the MXU's nine rejected rules
+gave a counterexample, as did each of the engine's seven (Attention engine).
 
 ## Layout
 
@@ -506,6 +517,98 @@ Full-size array. `make arr_full` lays out mxu_arr at 16x16 (256 mxu_pe abstracts
 
 The full-size run thus reached placement with figures and clock tree synthesis without an end,
 in three attempts. It is a miss, with the placement figures above as its best.
+
+## Attention engine
+
+The attention engine computes decode attention over a paged key-value cache. One command
+computes softmax(Q K^T) V for one KV head, for up to 8 query rows of 64 or 128 FP8 elements
+against a range of tokens of one sequence. It reads its descriptor, Q rows, block table and the
+K and V rows of the tokens in range through an LSU port of the MXU's kind, and writes the output
+rows in FP32 or BF16. Every result is defined to the bit in the Attention engine interface
+document. The block builds from `rtl/mxu_att.f` alone, and it reuses the MXU's RAM wrapper,
+clock gate, tile-file rotator (`mxu_trf_rot`) and package types by instantiation, with no MXU
+file changed.
+
+```
+ command port --> mxu_att_cmd (4-entry queue, 2 banks, descriptor fetch and check, abort, reports)
+                     | checked command
+                     v
+                  mxu_att_walk (Q rows, block-table rows, K and V row addresses, masks, slots)
+                     | read requests                        ^ block-table rows
+                     v                                      |
+ LSU port <-----> mxu_att_mem (priority, 32 tags, routing, oldest-fault records, drop after reset)
+                     | Q rows      | K and V rows                          ^ O rows
+                     v             v                                       |
+                  mxu_att_qk <-- mxu_att_kvb (K and V, 6 half-slots each) --> mxu_att_pv (16 lanes, O RAM)
+                  (8x16 score cells, round, scale)                           |
+                     | t, 4 a cycle                                          v
+                  mxu_att_smx (max, m, exp2, p, l) --> weights, row sums --> mxu_att_out (1/l, O x r)
+ register port <--> mxu_att_csr (ID, capabilities, control, status, counters)
+```
+
+Features:
+
+- G = 1 to 8 query rows, D = 64 or 128, Q, K and V each in E4M3 or E5M2, output in FP32 or BF16,
+  pages of 16 to 256 tokens with a page shift of 6 or more, any token range.
+- Scores summed exactly over D and rounded once, scaled and rounded once; an integer running
+  maximum, weights from a generated 1,024-entry exp2 table, row sums and O accumulators rounded once
+  per block of 16 tokens, reciprocals correctly rounded by digit recurrence, subnormals kept.
+- NaN and infinity rules per row, per token and per element, with invalid, range and overflow
+  flags in the done report.
+- K and V streamed at the port's full rate, K one block ahead of V, with the next command's
+  descriptor, Q rows and first block-table row read while the current one streams.
+- Descriptor check with a cause per rule, faults reported with the oldest faulted request, a fence
+  bit that orders a command after earlier O writes, abort, and a drop of stale responses after
+  reset.
+- Clock gating of the score cells and PV lanes (CTRL.GATE_EN) with identical results and timing,
+  a scan enable, and a register header in include/mxu_att_regs.h.
+
+### Measured results
+
+The targets are those of the Attention engine specification. The test figures come from
+`make att_test` on this tree, which .ci/run also runs.
+
+| figure | target | measured | measured by |
+|---|---|---|---|
+| K and V stream, one 4,096-token command, G = 8, D = 128, LSU latency uniform 4 to 30 | at least 60 B/cycle | 62.56 B/cycle | `make att_test`, stream_d128 |
+| the same at D = 64 | at least 60 B/cycle | 61.77 B/cycle | `make att_test`, stream_d64 |
+| the same at D = 128 with 16-token pages | at least 60 B/cycle | 62.45 B/cycle | `make att_test`, stream_page16 |
+| 16 commands of 1,024 tokens, G = 8, D = 128 | at least 56 B/cycle | 62.44 B/cycle | `make att_test`, back_to_back_16 |
+| one-block command (16 tokens, G = 8, D = 128), fixed 4-cycle LSU, taken to done | at most 400 cycles | 345 cycles (225 at D = 64) | `make att_test`, latency_one_block |
+| the same command with other data (zeros, NaN, masks, other pages) | equal cycles | 727 cycles for all five | `make att_test`, data_independence |
+| tests | all pass | 63 of 63 (10 unit testbenches and 53 top-level runs) | `make att_test` |
+| worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +493.7 ps (TNS 0) | `make att_synth` |
+| cells | none (a few hundred thousand in the plan) | about 1.10 million (score cell 2,568 x 128, PV lane 20,718 x 16, 64 RAM macros) | `make att_synth` |
+| Murphi model of the memory protocol | pass, every rejected rule caught | pass (3,060,403 states, 45 s), 7 of 7 rejected rules caught | `make model` |
+
+`make att_synth` maps each unit once with the score cell and the PV lane as black boxes, times
+those two alone, and times the whole engine with their timing models, as `make synth` does for
+the MXU. The figures are from its run on this tree's RTL (two jobs beside .ci/run). Its worst
+path is the K slice read address from qk into the RAM macros of kvb (+493.7 ps). The first run
+missed by 130.9 ps (TNS -14,945.1 ps) on the response routing of
+mxu_att_mem into the half-slot counters of kvb and the block-table buffer of the walker, because
+the tag table read and the consumers' bookkeeping shared a cycle. mem now registers the routed
+response once more, which added 3 cycles to the one-block latency (342 before). The same run
+reports a hold slack of -77.2 ps on the paths from the score cells into the round lanes of qk,
+where the cell's extracted timing model gives a clock-to-output of -220.7 ps; the cell's own run
+has +47.3 ps of hold. Hold is repaired in layout, which has not been run for the engine. The
+cell count is well above the plan's estimate, mostly in qk (Q banks and the round lanes, 173,524
+cells besides the score cells), the 16 PV lanes and the 16 output multipliers of mxu_att_out
+(114,128).
+
+The tests and the two reference models are described in the Attention engine verification plan.
+The SystemVerilog model and the Python model (fractions and ml-dtypes) agree bit for bit on the 68
+cases of dv/att_tests/cases (`tb_att_ref_check`).
+
+### Known issues of the engine
+
+- No line, branch or cover-point coverage of the engine is collected, and it has no formal proofs.
+- The engine has not been laid out, and no gate-level simulation of it has run. Its hold figure
+  before placement is the model artefact described above.
+- The engine's synthesis RAMs take 128 words, because the synthesis RAM wrapper of the MXU maps
+  only 128-word and 32-word macros and a new mapping would change a layout input of the MXU. The K
+  and V buffers use 96 of their words and the O accumulators 64.
+- mxu_att_walk is 1,000 lines in one file, past the house guide of about 600 lines of logic.
 
 ## Known issues
 
