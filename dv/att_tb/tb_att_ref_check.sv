@@ -161,7 +161,11 @@ module tb_att_ref_check;
     fd = $fopen({cases_dir, "/att_ref_index.txt"}, "r");
     if (fd == 0) fail("cannot open the case index");
     else begin
-      while ($fscanf(fd, "%s", file_name) == 1) read_file({cases_dir, "/", file_name});
+      while ($fscanf(fd, "%s", file_name) == 1) begin
+        // the generator's line
+        if (file_name == "//") void'($fgets(file_name, fd));
+        else read_file({cases_dir, "/", file_name});
+      end
       $fclose(fd);
     end
     if (cases == 0) fail("no case ran");

@@ -34,11 +34,13 @@ module tb_att_out;
 
   function automatic int open_cases(string name);
     int fd;
+    string header;
     fd = $fopen({dir, "/", name}, "r");
     if (fd == 0) begin
       $display("RESULT: FAIL tb_att_out cannot open %s/%s", dir, name);
       $fatal(1);
     end
+    void'($fgets(header, fd));  // the generator's line
     return fd;
   endfunction
 

@@ -88,12 +88,14 @@ module tb_att_pv;
 
   task automatic read_lane_cases(string path);
     int fd;
+    string header;
     lane_case_t c;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("RESULT: FAIL tb_att_pv cannot open %s", path);
       $fatal(1);
     end
+    void'($fgets(header, fd));  // the generator's line
     while (!$feof(
         fd
     )) begin
@@ -252,12 +254,14 @@ module tb_att_pv;
 
   task automatic read_unit_cases(string path);
     int fd;
+    string header;
     int ring;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("RESULT: FAIL tb_att_pv cannot open %s", path);
       $fatal(1);
     end
+    void'($fgets(header, fd));  // the generator's line
     n_commands = int'(next_hex(fd));
     n_blocks = 0;
     ring = 0;
