@@ -101,13 +101,16 @@ these three.
 
 ## Measured results
 
-This tree is release 1.0, and the VERSION field of the ID register reads 0x10. Every unit of
-`make pnr` has a passing layout record of this tree, and `make synth`, `make gl` and .ci/run
-passed on the release commit.
+This tree is release 1.0 of the MXU, and the VERSION field of the ID register reads 0x10. No MXU
+RTL file has changed since the release commit. Every unit of `make pnr` has a passing layout
+record of this tree (each record's check against the tree was run on it), and `make synth` and
+`make gl` passed on the release commit. The last .ci/run ran on this tree, with the attention
+engine.
 
 The targets are those of the specification. Each figure names the target that measured it and
 the run in which it did. The last `.ci/run` ran `make ci`, in which `make coverage` runs the tests.
-The last `make synth` and `make gl` ran on the release commit, with VERSION 0x10, and the last
+The last `make synth` and `make gl` ran on the release commit, with VERSION 0x10, whose MXU RTL
+is that of this tree, and the last
 `make pnr` is the layout of this tree (Layout). `make model` ran on this tree.
 
 | figure | target | measured | measured by | run |
@@ -124,7 +127,7 @@ The last `make synth` and `make gl` ran on the release commit, with VERSION 0x10
 | cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` | last .ci/run |
 | proof tasks and harness simulations | all pass | 26 of 26 (24 tasks, 2 harness simulations) | `make formal` | last .ci/run |
 | mutants | every row killed, at most two waived | 39 killed and 1 waived (m28, proved equivalent) of 40 rows | `make mutants` | last .ci/run |
-| .ci/run wall time | about 30 minutes | 24 min 24 s, beside a unit layout and, for 17 minutes, `make synth` and `make gl` | `.ci/run` | last .ci/run |
+| .ci/run wall time, both blocks | about 30 minutes | 18 min 34 s, alone on 8 cores | `.ci/run` | last .ci/run |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` | last make synth |
 | cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops), from the run before, whose synthesized lines differ only in the VERSION constant | `make synth` | make synth before the release |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` | last make gl |
@@ -132,17 +135,16 @@ The last `make synth` and `make gl` ran on the release commit, with VERSION 0x10
 | 4x4 layout, unit by unit: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass | 9 of 9 units pass with records of this tree | `make pnr` (syn/pnr/run.sh) | layout of this tree |
 | Murphi models of the memory port | pass, every rejected rule caught | pass (31,604 and 48,957 states), 9 of 9 rejected rules caught | `make model` | last make model |
 
-That .ci/run, on a clean clone with an empty HOME of the release commit, printed 192 passed, 0
-failed: lint, elab, the line and branch check, the cover point check, 122 test runs, 26 proof
-items and 40 mutants. The later commits change only documents and layout records, which no target
-of `make ci` reads. It ran on 8 cores beside the layout of mxu_ldst_4 (4 threads) and, for its
-first 17 minutes, `make synth` (two jobs), `make gl` and a layout of mxu_csr_4 (two threads), and
-it took 24 min 24 s, against 30 min 44 s in the run before beside three layouts. Its longest step
-was the full-size top-level build with coverage (730 s, against 894 s before), which compiles its
-fast C++ at -O1 and is built before the proofs start. The drain0 and drain1 proofs, in bitwuzla,
-took 325 s and 315 s, and the mutants 708 s. The checker loops of tb_arr and the row and column loops of tb_res are kept
-rolled, because unrolled they made one C++ function that took 16 of the 17 minutes of the tb_arr
-build in an earlier run.
+That .ci/run, on a clean clone with an empty HOME, printed 288 passed, 0 failed. The MXU's share
+is 192: lint, elab, the line and branch check, the cover point check, 122 test runs, 26 proof
+items and 40 mutants. The attention engine's is 96: its lint and elab, 64 test runs and 30
+mutants (Attention engine). It ran alone on 8 cores and took 18 min 34 s. Its longest step was
+the MXU's full-size top-level build with coverage (608 s), which compiles its fast C++ at -O1 and
+is built before the proofs start, and the mutants of the two blocks took 525 s and 580 s beside
+it. The run before, on the tree before the last test and document commits, took 21 min 40 s
+beside `make att_synth` and printed 287 passed, 0 failed. The checker loops of tb_arr and the row
+and column loops of tb_res are kept rolled, because unrolled they made one C++ function that took
+16 of the 17 minutes of the tb_arr build in an earlier run.
 
 `make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed in
 their own runs and stand in the block run as timing models. Its first run on the drain design
@@ -565,8 +567,8 @@ Features:
 
 ### Measured results
 
-The targets are those of the Attention engine specification. The test figures come from
-`make att_test` on this tree, which .ci/run also runs.
+The targets are those of the Attention engine specification. The test and mutant figures come
+from `make att_test` and `make att_mutants` in the last .ci/run, on this tree.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
@@ -576,7 +578,8 @@ The targets are those of the Attention engine specification. The test figures co
 | 16 commands of 1,024 tokens, G = 8, D = 128 | at least 56 B/cycle | 62.44 B/cycle | `make att_test`, back_to_back_16 |
 | one-block command (16 tokens, G = 8, D = 128), fixed 4-cycle LSU, taken to done | at most 400 cycles | 345 cycles (225 at D = 64) | `make att_test`, latency_one_block |
 | the same command with other data (zeros, NaN, masks, other pages) | equal cycles | 727 cycles for all five | `make att_test`, data_independence |
-| tests | all pass | 63 of 63 (10 unit testbenches and 53 top-level runs) | `make att_test` |
+| tests | all pass | 64 of 64 (10 unit testbenches and 54 top-level runs) | `make att_test` |
+| mutants | every row killed, at most two waived | 29 killed and 1 waived (m22, proved equivalent) of 30 rows | `make att_mutants` |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +493.7 ps (TNS 0) | `make att_synth` |
 | cells | none (a few hundred thousand in the plan) | about 1.10 million (score cell 2,568 x 128, PV lane 20,718 x 16, 64 RAM macros) | `make att_synth` |
 | Murphi model of the memory protocol | pass, every rejected rule caught | pass (3,060,403 states, 45 s), 7 of 7 rejected rules caught | `make model` |
