@@ -211,6 +211,9 @@ while IFS=$'\t' read -r id file _ _ _ test; do
   printf '%-4s %-10s %s (%s)\n' "$id" "${verdict%%|*}" "${verdict#*|}" "$where"
 done <"$out/rows.tsv"
 
-echo "${prefix}mutants: ROWS = COLS = $UNIT_SIZE, C++ $CXX_OPT, ${slots[1]:-shared} job slots, $((SECONDS - start)) s"
+# The engine's benches take no array size.
+size_text="ROWS = COLS = $UNIT_SIZE, "
+[[ $block == att ]] && size_text=
+echo "${prefix}mutants: ${size_text}C++ $CXX_OPT, ${slots[1]:-shared} job slots, $((SECONDS - start)) s"
 echo "$prefix$killed killed, $survived survived, $waived waived, $undecided without a verdict"
 ((survived == 0 && undecided == 0))
