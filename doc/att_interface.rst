@@ -511,5 +511,6 @@ value.
      - 0
      - reports with status ABORTED
 
-A write of any value to a counter clears that register alone. GATE_EN changes power only: results
+A write of any value to a counter clears that register alone, and an event in the cycle of the
+write counts after the clear. GATE_EN changes power only: results
 and cycle counts are the same with it on or off.
