@@ -5,6 +5,7 @@ rtl/mxu_clkgate.sv
 rtl/mxu_trf_rot.sv
 rtl/mxu_att_exp2.sv
 rtl/mxu_att_cmd.sv
+rtl/mxu_att_walk_rows.sv
 rtl/mxu_att_walk.sv
 rtl/mxu_att_mem.sv
 rtl/mxu_att_kvb_buf.sv

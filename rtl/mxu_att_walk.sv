@@ -60,7 +60,6 @@ module mxu_att_walk
   typedef logic [ROW_ADDR_W-1:0] row_addr_t;
   typedef logic [BLOCK_W-1:0] block_t;
   typedef logic [OFFSET_W-1:0] offset_t;
-  typedef logic [STRIDE_W-1:0] stride_t;
   typedef logic [TOKEN_W-1:0] token_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [BT_WORDS-1:0][PAGE_NUM_W-1:0] bt_row_t;
@@ -80,30 +79,6 @@ module mxu_att_walk
     addr_t    page_base;    // BT[page] << page_shift
     offset_t  offset;       // in-page offset of first_token
   } block_entry_t;
-
-  // K or V row, or close marker, in the address pipeline
-  typedef struct packed {
-    logic       req;
-    logic       last;
-    logic       half;
-    logic       bank;
-    logic       v;
-    half_slot_t start;
-    token_t     token;
-    addr_t      base;
-    addr_t      partial;  // page base plus in-page offset
-  } kv_sum_t;
-
-  typedef struct packed {
-    logic       req;
-    logic       last;
-    logic       half;
-    logic       bank;
-    logic       v;
-    half_slot_t start;
-    token_t     token;
-    addr_t      addr;
-  } kv_port_t;
 
   function automatic logic slots_free(input logic [N_HALF_SLOTS-1:0] free, input half_slot_t slot,
                                       input logic two);
@@ -596,166 +571,48 @@ module mxu_att_walk
           blk: alloc_blk_r
       };
 
-  // ROW WALK
-  // One row a cycle: a block's tokens in order, both halves of a token back to back at D = 128.
-  // A block without rows, or one whose command stops, ends with a close marker.
-  logic         job_active_r;
-  logic         job_v_r;
-  logic         job_bank_r;
-  logic         job_d128_r;
-  logic         job_empty_r;
-  half_slot_t   job_start_r;
-  token_t       job_token_r;
-  token_t       job_last_token_r;
-  logic         job_half_r;
-  offset_t      job_offset_r;
-  stride_t      job_stride_r;
-  addr_t        job_page_r;
-  addr_t        job_base_r;
-  logic         job_stop;
-  logic         job_end_row;
-  logic         job_end;
+  // ROW JOB
   /* verilator lint_off UNUSEDSIGNAL */
   block_entry_t job_entry;  // the command slot is not needed past the reservation
+  att_ctx_t     job_ctx;  // the stride and the two bases are read
   /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */
-  att_ctx_t     job_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
+  half_slot_t   job_slot;
+  logic         job_empty;
+  addr_t        job_base;
 
   assign job_entry = pick_k ? k_entry : v_entry;
-  assign job_ctx = i_ctx[job_entry.blk.bank];
-  assign job_stop = bank_stop[job_bank_r];
-  assign job_end_row = job_token_r == job_last_token_r && job_half_r == job_d128_r;
-  assign job_end = job_active_r && (job_empty_r || job_stop || job_end_row);
-  assign job_free = !job_active_r || job_end;
+  assign job_ctx   = i_ctx[job_entry.blk.bank];
+  assign job_slot  = pick_k ? k_ring_r : v_ring_r;
+  assign job_empty = pick_k ? k_blk.mask == '0 : v_entry.blk.mask == '0;
+  assign job_base  = pick_k ? job_ctx.k_base : job_ctx.v_base;
 
-  always_ff @(posedge i_clk) begin
-    if (clear) begin
-      job_active_r <= 1'b0;
-    end else if (advance) begin
-      job_active_r <= start_job || (job_active_r && !job_end);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (start_job) begin
-      job_v_r          <= pick_v;
-      job_bank_r       <= job_entry.blk.bank;
-      job_d128_r       <= job_entry.blk.d128;
-      job_empty_r      <= pick_k ? k_blk.mask == '0 : v_entry.blk.mask == '0;
-      job_start_r      <= pick_k ? k_ring_r : v_ring_r;
-      job_token_r      <= job_entry.first_token;
-      job_last_token_r <= job_entry.last_token;
-      job_half_r       <= 1'b0;
-      job_offset_r     <= job_entry.offset;
-      job_stride_r     <= job_ctx.token_stride;
-      job_page_r       <= job_entry.page_base;
-      job_base_r       <= pick_k ? job_ctx.k_base : job_ctx.v_base;
-    end else if (advance && job_active_r) begin
-      if (job_d128_r && !job_half_r) begin
-        job_half_r <= 1'b1;
-      end else begin
-        job_half_r   <= 1'b0;
-        job_token_r  <= job_token_r + 1'b1;
-        job_offset_r <= job_offset_r + offset_t'(job_stride_r);
-      end
-    end
-  end
-
-  // ADDRESS PIPELINE
-  // Stage one adds the page base and the in-page offset, stage two the K or V base with the
-  // second half's 64 bytes as the carry in. A row of a stopped bank turns into a bubble, or
-  // into the close marker when it ends its block.
-  logic       sum_valid_r;
-  logic       port_valid_r;
-  kv_sum_t    sum_r;
-  kv_port_t   port_r;
-  row_addr_t  port_row;
-  count_t     close_count_r;
-  logic       close_valid_r;
-  logic       close_v_r;
-  half_slot_t close_start_r;
-  count_t     close_count_out_r;
-  logic       port_done;
-  logic       port_req;
-
-  // A row offered for a bank that has just stopped is withdrawn and not counted.
-  assign port_req = port_r.req && !bank_stop[port_r.bank];
-  assign advance = !port_valid_r || !port_req || i_kv_gnt;
-  assign port_done = port_valid_r && advance;
-  assign port_row = sum_r.base[ADDR_W-1:ROW_SHIFT] + sum_r.partial[ADDR_W-1:ROW_SHIFT] +
-      row_addr_t'(sum_r.half);
-
-  always_ff @(posedge i_clk) begin
-    if (clear) begin
-      sum_valid_r  <= 1'b0;
-      port_valid_r <= 1'b0;
-    end else if (advance) begin
-      sum_valid_r  <= job_active_r;
-      port_valid_r <= sum_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (advance) begin
-      sum_r.req     <= !job_empty_r && !job_stop;
-      sum_r.last    <= job_empty_r || job_stop || job_end_row;
-      sum_r.half    <= job_half_r;
-      sum_r.bank    <= job_bank_r;
-      sum_r.v       <= job_v_r;
-      sum_r.start   <= job_start_r;
-      sum_r.token   <= job_token_r;
-      sum_r.base    <= job_base_r;
-      sum_r.partial <= job_page_r + addr_t'(job_offset_r);
-
-      port_r.req    <= sum_r.req && !bank_stop[sum_r.bank];
-      port_r.last   <= sum_r.last;
-      port_r.half   <= sum_r.half;
-      port_r.bank   <= sum_r.bank;
-      port_r.v      <= sum_r.v;
-      port_r.start  <= sum_r.start;
-      port_r.token  <= sum_r.token;
-      port_r.addr   <= {port_row, ROW_SHIFT'(0)};
-    end
-  end
-
-  always_comb begin
-    o_kv_req            = '0;
-    o_kv_req.valid      = port_valid_r && port_req;
-    o_kv_req.addr       = port_r.addr;
-    o_kv_req.bank       = port_r.bank;
-    o_kv_req.dest.v     = port_r.v;
-    o_kv_req.dest.slot  = port_r.half ? ring_next(port_r.start, 1'b0) : port_r.start;
-    o_kv_req.dest.token = port_r.token;
-  end
-
-  // CLOSES
-  always_ff @(posedge i_clk) begin
-    if (clear) begin
-      close_count_r <= '0;
-      close_valid_r <= 1'b0;
-    end else begin
-      close_valid_r <= port_done && port_r.last;
-      if (port_done) begin
-        close_count_r <= port_r.last ? '0 : close_count_r + count_t'(port_req);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (port_done && port_r.last) begin
-      close_v_r         <= port_r.v;
-      close_start_r     <= port_r.start;
-      close_count_out_r <= close_count_r + count_t'(port_req);
-    end
-  end
-
-  assign o_close = '{
-          valid: close_valid_r,
-          v: close_v_r,
-          start: close_start_r,
-          count: close_count_out_r
-      };
+  mxu_att_walk_rows #(
+      .ROW_SHIFT(ROW_SHIFT),
+      .STRIDE_W (STRIDE_W),
+      .OFFSET_W (OFFSET_W)
+  ) u_rows (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_bank_stop  (bank_stop),
+      .i_start      (start_job),
+      .o_free       (job_free),
+      .o_advance    (advance),
+      .i_v          (pick_v),
+      .i_bank       (job_entry.blk.bank),
+      .i_d128       (job_entry.blk.d128),
+      .i_empty      (job_empty),
+      .i_slot       (job_slot),
+      .i_first_token(job_entry.first_token),
+      .i_last_token (job_entry.last_token),
+      .i_page_base  (job_entry.page_base),
+      .i_offset     (job_entry.offset),
+      .i_stride     (job_ctx.token_stride),
+      .i_base       (job_base),
+      .o_kv_req     (o_kv_req),
+      .i_kv_gnt     (i_kv_gnt),
+      .o_close      (o_close)
+  );
 
   // Q ROWS
   logic                      q_cmd_r;
@@ -932,16 +789,9 @@ module mxu_att_walk
       o_bt_req
   )) || bank_stop[bt_req_bank_r]);
 
-  a_kv_req_stable :
-  assert property (@(posedge i_clk) disable iff (clear)
-      o_kv_req.valid && !i_kv_gnt |=> (o_kv_req.valid && $stable(
-      o_kv_req
-  )) || bank_stop[port_r.bank]);
-
   a_gnt_with_req :
   assert property (@(posedge i_clk) disable iff (clear)
-      (!i_q_gnt || o_q_req.valid) && (!i_bt_gnt || o_bt_req.valid) &&
-      (!i_kv_gnt || o_kv_req.valid));
+      (!i_q_gnt || o_q_req.valid) && (!i_bt_gnt || o_bt_req.valid));
 
   a_kv_req_reserved :
   assert property (@(posedge i_clk) disable iff (clear)
@@ -961,8 +811,7 @@ module mxu_att_walk
 
   a_close_open :
   assert property (@(posedge i_clk) disable iff (clear)
-      o_close.valid |-> open_r[o_close.v][o_close.start] &&
-      int'(o_close.count) <= 2 * BLOCK_TOKENS);
+      o_close.valid |-> open_r[o_close.v][o_close.start]);
 
   a_q_close_count :
   assert property (@(posedge i_clk) disable iff (clear)
