@@ -47,8 +47,8 @@ Units
        walker, in-order done reports, the fence condition, abort
    * - mxu_att_walk
      - per command: Q row reads, block-table rows ahead of use, K and V row addresses block by
-       block with K one block ahead of V, token masks, half-slot reservation, the stop after a
-       faulted read
+       block with K one block ahead of V (the row address pipeline and the closes in
+       ``mxu_att_walk_rows``), token masks, half-slot reservation, the stop after a faulted read
    * - mxu_att_mem
      - priority among the request streams, 32 tags, response routing by tag, per-bank busy and
        read-stop state, the oldest fault of each bank, the drop after reset

@@ -611,7 +611,10 @@ cases of dv/att_tests/cases (`tb_att_ref_check`).
 - The engine's synthesis RAMs take 128 words, because the synthesis RAM wrapper of the MXU maps
   only 128-word and 32-word macros and a new mapping would change a layout input of the MXU. The K
   and V buffers use 96 of their words and the O accumulators 64.
-- mxu_att_walk is 1,000 lines in one file, past the house guide of about 600 lines of logic.
+- mxu_att_walk keeps 724 lines of logic after its K/V row pipeline moved into mxu_att_walk_rows
+  (206), past the house guide of about 600. The rest (command slots, block-table buffer, block
+  build, reservation order and Q rows) shares most of its state, and the split that would bring
+  it under the guide has not been made.
 
 ## Known issues
 
