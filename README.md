@@ -127,7 +127,7 @@ is that of this tree, and the last
 | cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` | last .ci/run |
 | proof tasks and harness simulations | all pass | 26 of 26 (24 tasks, 2 harness simulations) | `make formal` | last .ci/run |
 | mutants | every row killed, at most two waived | 39 killed and 1 waived (m28, proved equivalent) of 40 rows | `make mutants` | last .ci/run |
-| .ci/run wall time, both blocks | about 30 minutes | 18 min 34 s, alone on 8 cores | `.ci/run` | last .ci/run |
+| .ci/run wall time, both blocks | about 30 minutes | 20 min 29 s beside `make att_synth` (18 min 34 s alone in the run before) | `.ci/run` | last .ci/run |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` | last make synth |
 | cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops), from the run before, whose synthesized lines differ only in the VERSION constant | `make synth` | make synth before the release |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` | last make gl |
@@ -138,11 +138,11 @@ is that of this tree, and the last
 That .ci/run, on a clean clone with an empty HOME, printed 288 passed, 0 failed. The MXU's share
 is 192: lint, elab, the line and branch check, the cover point check, 122 test runs, 26 proof
 items and 40 mutants. The attention engine's is 96: its lint and elab, 64 test runs and 30
-mutants (Attention engine). It ran alone on 8 cores and took 18 min 34 s. Its longest step was
-the MXU's full-size top-level build with coverage (608 s), which compiles its fast C++ at -O1 and
-is built before the proofs start, and the mutants of the two blocks took 525 s and 580 s beside
-it. The run before, on the tree before the last test and document commits, took 21 min 40 s
-beside `make att_synth` and printed 287 passed, 0 failed. The checker loops of tb_arr and the row
+mutants (Attention engine). It ran on 8 cores beside `make att_synth` (two jobs) and took 20 min
+29 s. Its longest step was the MXU's full-size top-level build with coverage (741 s), which
+compiles its fast C++ at -O1 and is built before the proofs start, and the mutants of the two
+blocks took 666 s and 709 s beside it. The run before, on the tree before the walker's split
+(equivalent by a Yosys proof), ran alone and took 18 min 34 s with the same count. The checker loops of tb_arr and the row
 and column loops of tb_res are kept rolled, because unrolled they made one C++ function that took
 16 of the 17 minutes of the tb_arr build in an earlier run.
 
