@@ -86,16 +86,23 @@ module tb_att_pv;
       .o_bad    (lane_bad)
   );
 
-  task automatic read_lane_cases(string path);
+  // A vector file, past the generator's line
+  function automatic int open_cases(string path);
     int fd;
     string header;
-    lane_case_t c;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("RESULT: FAIL tb_att_pv cannot open %s", path);
       $fatal(1);
     end
-    void'($fgets(header, fd));  // the generator's line
+    void'($fgets(header, fd));
+    return fd;
+  endfunction
+
+  task automatic read_lane_cases(string path);
+    int fd;
+    lane_case_t c;
+    fd = open_cases(path);
     while (!$feof(
         fd
     )) begin
@@ -254,14 +261,8 @@ module tb_att_pv;
 
   task automatic read_unit_cases(string path);
     int fd;
-    string header;
     int ring;
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      $display("RESULT: FAIL tb_att_pv cannot open %s", path);
-      $fatal(1);
-    end
-    void'($fgets(header, fd));  // the generator's line
+    fd = open_cases(path);
     n_commands = int'(next_hex(fd));
     n_blocks = 0;
     ring = 0;
