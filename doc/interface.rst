@@ -91,6 +91,9 @@ LSU side
      - logic
      - the LSU holds no MXU request
 
+Byte n of a row, the byte at the row's address plus n, is bits 8n+7:8n of the data field of
+``o_mem_req``, ``i_mem_rsp`` and ``o_result``.
+
 There are no other ports. Every report output is valid-only, and the core must take every report in
 the cycle in which it is presented.
 
@@ -211,7 +214,7 @@ FP8 special values and flags, per output element:
 A product is -0 when it is zero and the signs of its operands differ. A NaN times an infinity is a
 NaN product, not an infinite one. Overflow cannot occur with a finite C, because the largest sum of
 64 FP8 products is below 2^38, far less than half a unit in the last place of any FP32 value near
-the overflow threshold. The OF bit is kept for the register layout and is never set. The flags are
+the overflow threshold. The OF bit is kept for the register layout. The flags are
 sticky bits of FFLAGS, the OR over every output element of every FP op. INT ops set no flag. Tile
 operations never trap.
 
@@ -225,24 +228,37 @@ destination or C) take effect in program order. Independent ops overlap.
 - An op is accepted in a cycle in which ``i_uop_valid`` and ``o_uop_ready`` are high and
   ``i_flush`` is low.
 - Ops issue in the order in which they were accepted, at most one a cycle, and each issue is shown by
-  ``o_issued_valid`` with its id in the issue cycle t.
+  ``o_issued_valid`` with its id in the issue cycle t. The op at the head of the queue issues in
+  the first cycle that the rules below, the fault freeze and a flush allow.
 - READC and CSRR return their data on the result port in t+1. Results therefore come in issue order.
-- An MMA's C is readable by a STORE or READC that issues at t+22 or later. A READC or STORE of a C
-  behind an MMA on it issues at t+22 when nothing else holds it.
+- An MMA's C is readable by a STORE or READC that issues at t+22 or later. A READC, STORE, ZERO or
+  LOAD of a C behind an MMA on it issues at t+22 when nothing else holds it.
+- A STORE of a C tile reads every row of the tile through the C row read port, one a cycle from its
+  t and whatever its start row, so a READC behind it issues in t+16 at the earliest (t+ROWS in a
+  reduced build).
 - MMAs issue at most once every 16 cycles. Back-to-back MMAs issue exactly 16 cycles apart whatever
-  their tiles and formats, when their tiles hold no pending load.
+  their tiles and formats, when their tiles hold no pending load. A STORE of an input tile holds the
+  same tile-file ports for 16 cycles from its t, so it issues in t+16 of an older MMA at the
+  earliest, and an MMA behind it issues in t+16 of the STORE at the earliest.
 - A LOAD or STORE reports ``o_done`` two cycles after the cycle in which its last response
   arrived, so the reports come in the order of the last responses (completion order), which can
   differ from issue order. The report of a LOAD comes no earlier than the cycle in which its last
   row is written, so an op behind it sees the whole tile.
 - At most four LOADs and STOREs are in flight, each from its issue to its ``o_done`` report. While
   four are, a LOAD or STORE at the head of the queue waits, and the ops behind it wait with it.
+  A context is free again in the ``o_done`` cycle d of its op, so the waiting op issues in d+1.
 - A LOAD into a tile that an older MMA still reads issues in that MMA's t+15 at the earliest.
 - Memory order. A LOAD waits for every older STORE to complete, and a STORE waits for every older LOAD
   and STORE to complete. MMA, READC and ZERO may issue while older memory ops are incomplete.
+- A LOAD or STORE completes in its ``o_done`` cycle d, and its scoreboard entry clears at the end
+  of d. An op that waits for its tile, for memory order or as a CSR op therefore issues in d+2 at
+  the earliest.
+- A STORE is never held by the store buffer. The buffer is free again in the cycle in which the last
+  row of the previous STORE is first offered, which is before that STORE completes.
 - CSRR and CSRW issue only when every older op is complete, so a CSRR of FFLAGS sees the flags of every
-  older MMA, and an MMA behind a CSRW of CFG uses the new value. An MMA is complete in its t+22, so a
-  CSR op behind it issues no earlier than that.
+  older MMA, and an MMA behind a CSRW of CFG uses the new value. An MMA is complete in its t+22 and a
+  READC, CSRR, ZERO, CSRW or reserved op in its t+1, so a CSR op behind one of them issues no earlier
+  than that.
 
 ``o_idle`` comes from a register. It is high in a cycle exactly when, in that cycle, no op is queued
 or in flight and no trap is pending. An op accepted in cycle a is queued from a+1 until the cycle
@@ -272,7 +288,7 @@ table gives. An op accepted by an idle block therefore takes ``o_idle`` low in a
      - p+1
 
 A fault response makes the trap pending, and the pending trap holds ``o_idle`` low after the last
-``o_done`` report until the trap pulse, which comes two cycles after that report at the earliest.
+``o_done`` report until the trap pulse (Faults, trap and replay).
 Note that ``o_idle`` is high from p+1 when the queue is empty, although the freeze lasts until the
 core's flush after the trap and no op issues before it. Ops in the queue at the trap, or accepted
 after it, wait out the freeze, so in that case ``o_idle`` stays low until the cycle after that flush.
@@ -324,8 +340,9 @@ A response with ``fault`` set marks its row. The data of a faulted LOAD row is n
 2. Each LOAD and STORE reports ``o_done`` with ``fault`` set if any row faulted, ``row`` the lowest
    faulting row and ``cause`` that row's cause. Rows below ``row`` are complete. Rows at or above it
    may or may not have been written. Without a fault, ``row`` and ``cause`` are 0.
-3. Once no issued LOAD or STORE is outstanding, ``o_trap_valid`` pulses once with the id of the oldest
-   faulted op (in issue order). RESTART and FAULT_INFO take its restart row, tile, cause and id.
+3. ``o_trap_valid`` pulses once, two cycles after the ``o_done`` report that leaves no issued LOAD or
+   STORE outstanding, with the id of the oldest faulted op (in issue order). RESTART and FAULT_INFO
+   take its restart row, tile, cause and id.
 4. The core then pulses ``i_flush``. Only a flush after the trap pulse lifts the freeze. A flush
    before the trap, or in the trap cycle, empties the queue but keeps the freeze and the pending trap.
 5. The core re-sends each faulted LOAD or STORE, oldest first, with ``row`` set to its restart row,
@@ -352,6 +369,11 @@ LSU contract
   cycle.
 - Requests go out op by op in issue order, and within an op in increasing row order from its
   start row. A faulted row does not stop the rows after it.
+- The first row of a LOAD is offered in t+3, of a STORE of a C tile in t+3+r, where r is its start
+  row, and of a STORE of an input tile in t+18. The rows follow one a cycle. A row is offered later
+  only while an older op still has rows to send, no tag is free or the previous request has not
+  been taken, and a row that waits for a tag is offered three cycles after the response that frees
+  one.
 - Responses come in any order, at most one a cycle, with the tag of their request. The MXU has no
   response ready and takes every response.
 - A write carries 64 bytes, all of which are written. Overlapping writes take effect in request order.
@@ -456,7 +478,7 @@ addresses, fields and reset values under the names below (``MXU_CSR_CFG``, ``MXU
    * - FFLAGS
      - [1]
      - OF
-     - overflow, never set
+     - overflow, never set by an FP op, written by CSRW
    * - FFLAGS
      - [2]
      - NV
@@ -497,6 +519,11 @@ addresses, fields and reset values under the names below (``MXU_CSR_CFG``, ``MXU
      - [5]
      - FREEZE
      - fault freeze, at the same point
+
+A reduced build (ROWS = COLS = 4 or 2), used for layout and proofs, shows its own ROWS and COLS in
+ID. Its tiles have ROWS rows, so a LOAD or STORE moves rows ``row`` .. ROWS-1, and every row field
+must be below ROWS. A C row keeps only its first COLS words, and the words at or above COLS are not
+stored and read as 0.
 
 GATE_EN changes power only. Results and cycle counts are the same with it on or off. A CSRW of
 CFG reaches the accumulator clock gates in the second cycle after its issue cycle, which is before
