@@ -514,3 +514,97 @@ value.
 A write of any value to a counter clears that register alone, and an event in the cycle of the
 write counts after the clear. GATE_EN changes power only: results
 and cycle counts are the same with it on or off.
+
+Port timing
+-----------
+
+The engine's ports are timed with constraints of its own (syn/mxu_att.sdc), which
+``make att_synth`` reads for the engine's top, its units and its two leaves. Every input and
+output delay is given against a virtual clock, ``port_clock``, with the 2.5 ns period of ``i_clk``.
+Before clock tree synthesis both clocks carry a latency of 100 ps. The port clock, its latency
+after clock tree synthesis and the meaning of the maximum and minimum delays follow the rules of
+the Abiul-MXU interface (Port timing). Every input is driven by a BUFx2 cell, and every output
+drives 3.9 fF, about four buffer inputs.
+
+The command and register ports face the host, which we take to be logic of the same kind as the
+core that drives the MXU. The LSU port follows the MXU's LSU contract, so it faces the same LSU
+logic and takes the MXU's budgets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Dir
+     - Maximum delay
+     - Minimum delay
+     - Reason for the maximum
+   * - ``i_cmd_valid``, ``i_cmd``, ``i_abort``
+     - in
+     - 30% (750 ps)
+     - 25 ps
+     - driven from host flops across a long route
+   * - ``o_cmd_ready``
+     - out
+     - 50% (1,250 ps)
+     - 0 ps
+     - the host folds it into its command select in the same cycle
+   * - ``o_done_valid``, ``o_done``, ``o_idle``
+     - out
+     - 30% (750 ps)
+     - 0 ps
+     - into host flops after a long route
+   * - ``i_reg_valid``, ``i_reg_write``, ``i_reg_addr``, ``i_reg_wdata``
+     - in
+     - 30% (750 ps)
+     - 25 ps
+     - driven from host flops across a long route
+   * - ``o_reg_ready``
+     - out
+     - 50% (1,250 ps)
+     - 0 ps
+     - the host folds it into its request select in the same cycle
+   * - ``o_reg_rvalid``, ``o_reg_rdata``
+     - out
+     - 30% (750 ps)
+     - 0 ps
+     - into host flops after a long route
+   * - ``o_mem_req_valid``, ``o_mem_req``
+     - out
+     - 40% (1,000 ps)
+     - 0 ps
+     - the LSU arbitrates the request before its queue flops
+   * - ``i_mem_req_ready``
+     - in
+     - 50% (1,250 ps)
+     - 25 ps
+     - the LSU decides it from its queue state in the same cycle
+   * - ``i_mem_rsp_valid``, ``i_mem_rsp``, ``i_mem_idle``
+     - in
+     - 30% (750 ps)
+     - 25 ps
+     - from LSU flops through its data return multiplexer
+   * - ``i_rst_n``
+     - in
+     - 30% (750 ps)
+     - 25 ps
+     - from a synchronizer flop, late at the block edge
+   * - ``i_scan_en``
+     - in
+     - 30% (750 ps)
+     - 25 ps
+     - from a flop of the DFT logic, and set to 0 by case analysis
+   * - every port of a unit or leaf timed alone
+     - in, out
+     - 20% (500 ps)
+     - 25 ps in, 0 ps out
+     - a neighbouring unit's flop and a long route
+
+Every port of ``mxu_att_top`` other than ``i_clk`` is named in exactly one row of the table. The
+constraints stop with an error when a row names a port that the top does not have, or when a
+port of the top is in no row or in two, so a renamed port cannot fall back to the unit budget.
+
+``o_reg_ready`` follows ``i_rst_n`` alone, so its budget applies to the path from the reset.
+The timing run before placement does not time the reset, because its net is not yet buffered.
+
+The scan enable is set to 0 by case analysis wherever it is a port, in the units and leaves as
+well as the top, for the reason given in the Abiul-MXU interface (Port timing).

@@ -51,6 +51,7 @@ export -f map_module
 # inside it and its endpoint groups.
 if [[ $block == att ]]; then
   block_top=mxu_att_top
+  export STA_SDC=syn/mxu_att.sdc
   # The engine's list with the RAM and clock-gate wrappers that map onto ASAP7 cells.
   sed -e 's|^rtl/mxu_ram_1r1w.sv$|syn/synth/mxu_ram_1r1w.sv|' \
     -e 's|^rtl/mxu_clkgate.sv$|syn/synth/mxu_clkgate.sv|' rtl/mxu_att.f > syn/synth/att_syn.f
@@ -64,6 +65,7 @@ mxu_att_out mxu_att_csr"
 mem u_mem/* kvb u_kvb/* qk u_qk/* smx u_smx/* pv u_pv/* out u_out/* csr u_csr/*"
 else
   block_top=mxu_top
+  export STA_SDC=syn/mxu.sdc
   export leaves="mxu_pe mxu_res_lane"
   leaf_lines='mxu_pe "" mxu_fpal "sum sum_r* carry carry_r* fpal u_fpal/*"
 mxu_res_lane "" "" "cpa *1_r* add *2_r*"'

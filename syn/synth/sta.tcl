@@ -1,8 +1,12 @@
 # SETTINGS
-# STA_TOP and STA_NETLISTS name the design, STA_OUT the report stem, and STA_GROUPS
-# pairs a group name with an instance path pattern for the endpoints.
+# STA_TOP and STA_NETLISTS name the design, STA_SDC its constraints, STA_OUT the report
+# stem, and STA_GROUPS pairs a group name with an instance path pattern for the endpoints.
 set top $::env(STA_TOP)
 set out $::env(STA_OUT)
+if {![info exists ::env(STA_SDC)] || ![file isfile $::env(STA_SDC)]} {
+  error "STA_SDC names no constraints file"
+}
+set sdc $::env(STA_SDC)
 set groups [expr {[info exists ::env(STA_GROUPS)] ? $::env(STA_GROUPS) : ""}]
 
 suppress_msg 1212
@@ -14,7 +18,7 @@ foreach netlist $::env(STA_NETLISTS) {
   read_verilog $netlist
 }
 link_design $top
-read_sdc syn/mxu.sdc
+read_sdc $sdc
 
 # PRE-PLACEMENT EXCEPTION
 # The reset net is not buffered before placement, so its single driver into every flop
