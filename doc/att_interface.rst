@@ -521,9 +521,9 @@ Port timing
 The engine's ports are timed with constraints of its own (syn/mxu_att.sdc), which
 ``make att_synth`` reads for the engine's top, its units and its two leaves. Every input and
 output delay is given against a virtual clock, ``port_clock``, with the 2.5 ns period of ``i_clk``.
-Before clock tree synthesis both clocks carry a latency of 100 ps. The port clock, its latency
-after clock tree synthesis and the meaning of the maximum and minimum delays follow the rules of
-the Abiul-MXU interface (Port timing). Every input is driven by a BUFx2 cell, and every output
+Both clocks carry a latency of 100 ps, the budget that the Abiul-MXU interface (Port timing)
+gives before clock tree synthesis, and the maximum and minimum delays mean what they mean there.
+The engine has not been laid out, so no measured insertion delay replaces that budget yet. Every input is driven by a BUFx2 cell, and every output
 drives 3.9 fF, about four buffer inputs.
 
 The command and register ports face the host, which we take to be logic of the same kind as the
@@ -600,11 +600,16 @@ logic and takes the MXU's budgets.
      - a neighbouring unit's flop and a long route
 
 Every port of ``mxu_att_top`` other than ``i_clk`` is named in exactly one row of the table. The
-constraints stop with an error when a row names a port that the top does not have, or when a
-port of the top is in no row or in two, so a renamed port cannot fall back to the unit budget.
+constraints stop with an error when a row names a port that the top does not have or one of the
+other direction, or when a port of the top is in no row or in two, so a renamed or misplaced port
+cannot fall back to the unit budget.
 
-``o_reg_ready`` follows ``i_rst_n`` alone, so its budget applies to the path from the reset.
-The timing run before placement does not time the reset, because its net is not yet buffered.
+Five outputs depend on ``i_rst_n`` in the same cycle, because no port accepts or reports anything
+while the engine is in reset (Reset): ``o_cmd_ready``, ``o_done_valid``, ``o_reg_ready``,
+``o_reg_rvalid`` and ``o_mem_req_valid``. ``o_reg_ready`` follows ``i_rst_n`` alone. The reset
+net is not buffered before placement, so ``make att_synth`` does not time the reset into
+registers, macros and module models. It does time the paths from the reset to these outputs, on
+the unbuffered net, because the engine has no later run that would.
 
 The scan enable is set to 0 by case analysis wherever it is a port, in the units and leaves as
 well as the top, for the reason given in the Abiul-MXU interface (Port timing).

@@ -51,7 +51,7 @@ export -f map_module
 # inside it and its endpoint groups.
 if [[ $block == att ]]; then
   block_top=mxu_att_top
-  export STA_SDC=syn/mxu_att.sdc
+  export STA_SDC=syn/mxu_att.sdc STA_RESET_OUTPUTS=1
   # The engine's list with the RAM and clock-gate wrappers that map onto ASAP7 cells.
   sed -e 's|^rtl/mxu_ram_1r1w.sv$|syn/synth/mxu_ram_1r1w.sv|' \
     -e 's|^rtl/mxu_clkgate.sv$|syn/synth/mxu_clkgate.sv|' rtl/mxu_att.f > syn/synth/att_syn.f

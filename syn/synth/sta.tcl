@@ -20,10 +20,24 @@ foreach netlist $::env(STA_NETLISTS) {
 link_design $top
 read_sdc $sdc
 
+# MACROS AND MODELS
+set model_cells [get_cells -quiet -hierarchical -filter "ref_name =~ fakeregfile*"]
+foreach model $model_libs {
+  set model_cells [concat $model_cells [get_cells -quiet -hierarchical \
+    -filter "ref_name == [file rootname [file tail $model]]"]]
+}
+
 # PRE-PLACEMENT EXCEPTION
 # The reset net is not buffered before placement, so its single driver into every flop
-# gives a meaningless delay. It is timed again after buffering in the layout flow.
-set_false_path -from [get_ports -quiet i_rst_n]
+# gives a meaningless delay. It is timed again after buffering in the layout flow. A block
+# without a layout flow sets STA_RESET_OUTPUTS, which keeps the paths from the reset to its
+# outputs timed here on the unbuffered net, because no later run would time them.
+set reset_port [get_ports -quiet i_rst_n]
+if {[info exists ::env(STA_RESET_OUTPUTS)]} {
+  set_false_path -from $reset_port -to [concat [all_registers] $model_cells]
+} else {
+  set_false_path -from $reset_port
+}
 
 # PATH GROUPS
 # mxu_unpk has no register, so it has the in2out group only.
@@ -46,12 +60,7 @@ report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 \
 # Flop data pins and the inputs of macros and module timing models are sorted by the
 # instance that holds them.
 set endpoints [all_registers -data_pins]
-set blocks [get_cells -quiet -hierarchical -filter "ref_name =~ fakeregfile*"]
-foreach model $model_libs {
-  set blocks [concat $blocks [get_cells -quiet -hierarchical \
-    -filter "ref_name == [file rootname [file tail $model]]"]]
-}
-foreach block $blocks {
+foreach block $model_cells {
   foreach pin [get_pins -of_objects $block -filter "direction == input"] {
     if {![string match *clk [get_full_name $pin]]} {
       lappend endpoints $pin
