@@ -1,9 +1,8 @@
 // The file keeps the model's name while the package holds more than the model.
 /* verilator lint_off DECLFILENAME */
 package mxu_att_ref_pkg;
-  import mxu_att_pkg::*;
+  import mxu_att_spec_pkg::*;
 
-  localparam int ROW_BYTES = 64;
   localparam int FP32_MAN = 23;
   localparam int BF16_MAN = 7;
   localparam int P_FRAC = 16;  // fraction bits of a weight
@@ -165,7 +164,7 @@ package mxu_att_ref_pkg;
     bit [63:0] dividend, quotient;
     fp32_decode(a, a_neg, a_sig, a_lsb);
     fp32_decode(b, b_neg, b_sig, b_lsb);
-    if (b_sig == 0) return a_sig == 0 ? FP32_QNAN : {a_neg ^ b_neg, 8'hFF, 23'b0};
+    if (b_sig == 0) return a_sig == 0 ? FP32_NAN : {a_neg ^ b_neg, 8'hFF, 23'b0};
     if (a_sig == 0) return {a_neg ^ b_neg, 31'b0};
     while (!a_sig[23]) begin
       a_sig <<= 1;
@@ -202,30 +201,30 @@ package mxu_att_ref_pkg;
     int unsigned     exp2_table[1024];
 
     // REPORT
-    att_desc_t       desc;
+    descriptor_t     desc;
     /* verilator lint_off UNUSEDSIGNAL */
-    status_e         status;  // read only through the model's handle
+    done_status_e    status;  // read only through the model's handle
     /* verilator lint_on UNUSEDSIGNAL */
-    cause_e          cause;
-    flags_t          flags;
+    error_cause_e    cause;
+    bit       [ 2:0] flags;
 
     // RESULTS
     att_o_row_t      o_rows[$];
     bit              reads[bit [63:0]];  // every row the command may read
-    bit       [31:0] l_bits[G_MAX];
-    bit       [31:0] r_bits[G_MAX];
-    bit              range_row[G_MAX];
+    bit       [31:0] l_bits[LARGEST_G];
+    bit       [31:0] r_bits[LARGEST_G];
+    bit              range_row[LARGEST_G];
 
     // COMMAND STATE
     protected int        rows_g;
     protected int        depth;
-    protected int        m[G_MAX];
-    protected bit        q_nan[G_MAX];
+    protected int        m[LARGEST_G];
+    protected bit        q_nan[LARGEST_G];
     protected bit        k_nan;
-    protected bit        elem_nan[D_MAX];
-    protected int        q_sig[G_MAX][D_MAX];
-    protected int        q_lsb[G_MAX][D_MAX];
-    protected bit [31:0] o_bits[G_MAX][D_MAX];
+    protected bit        elem_nan[LARGEST_D];
+    protected int        q_sig[LARGEST_G][LARGEST_D];
+    protected int        q_lsb[LARGEST_G][LARGEST_D];
+    protected bit [31:0] o_bits[LARGEST_G][LARGEST_D];
 
     function new(mxu_att_mem memory);
       mem = memory;
@@ -267,32 +266,32 @@ package mxu_att_ref_pkg;
     endfunction
 
     // DESCRIPTOR CHECK
-    function cause_e check(bit [63:0] desc_addr, att_desc_t d);
-      if (desc_addr != {desc_addr[63:6], 6'b0}) return CAUSE_DESC_ALIGN;
-      if (d.cfg.g == 0 || int'(d.cfg.g) > G_MAX) return CAUSE_G;
-      if (d.cfg.d_code > D_CODE_128) return CAUSE_D;
-      if (d.cfg.q_fmt > FP8_E5M2 || d.cfg.k_fmt > FP8_E5M2 || d.cfg.v_fmt > FP8_E5M2)
-        return CAUSE_FORMAT;
-      if (d.cfg.page_code > PAGE_CODE_MAX) return CAUSE_PAGE;
-      if (d.cfg.page_shift < PAGE_SHIFT_MIN) return CAUSE_SHIFT;
-      if (d.end_token <= d.start_token) return CAUSE_RANGE;
+    function error_cause_e check(bit [63:0] desc_addr, descriptor_t d);
+      if (desc_addr != {desc_addr[63:6], 6'b0}) return ERROR_DESC_ALIGN;
+      if (d.cfg.g == 0 || int'(d.cfg.g) > LARGEST_G) return ERROR_G;
+      if (d.cfg.d_code > D128_CODE) return ERROR_D;
+      if (d.cfg.q_fmt > E5M2_CODE || d.cfg.k_fmt > E5M2_CODE || d.cfg.v_fmt > E5M2_CODE)
+        return ERROR_FORMAT;
+      if (d.cfg.page_code > LARGEST_PAGE_CODE) return ERROR_PAGE;
+      if (d.cfg.page_shift < SMALLEST_PAGE_SHIFT) return ERROR_SHIFT;
+      if (d.end_token <= d.start_token) return ERROR_RANGE;
       if ((d.q_addr[5:0] | d.o_addr[5:0] | d.k_base[5:0] | d.v_base[5:0]) != 0 ||
           d.bt_addr[1:0] != 0)
-        return CAUSE_ALIGN;
-      if (d.token_stride[5:0] != 0) return CAUSE_STRIDE;
-      if (d.cfg.reserved != 0) return CAUSE_RESERVED;
-      if (d.score_scale[30:23] == 8'hFF) return CAUSE_SCORE_SCALE;
-      if (d.out_scale[30:23] >= 8'd253) return CAUSE_OUT_SCALE;
-      return CAUSE_NONE;
+        return ERROR_ALIGN;
+      if (d.token_stride[5:0] != 0) return ERROR_STRIDE;
+      if (d.cfg.reserved != 0) return ERROR_RESERVED;
+      if (d.score_scale[30:23] == 8'hFF) return ERROR_SCORE_SCALE;
+      if (d.out_scale[30:23] >= 8'd253) return ERROR_OUT_SCALE;
+      return ERROR_NONE;
     endfunction
 
     // COMMAND
     function void run(bit [63:0] desc_addr);
-      run_fields(desc_addr, desc_addr[5:0] == 0 ? att_desc_t'(mem.read_row(desc_addr)) : '0);
+      run_fields(desc_addr, desc_addr[5:0] == 0 ? descriptor_t'(mem.read_row(desc_addr)) : '0);
     endfunction
 
     // The same with the descriptor's fields given, the row at desc_addr still counts as read
-    function void run_fields(bit [63:0] desc_addr, att_desc_t fields);
+    function void run_fields(bit [63:0] desc_addr, descriptor_t fields);
       o_rows.delete();
       reads.delete();
       flags = '0;
@@ -304,13 +303,13 @@ package mxu_att_ref_pkg;
       end
       if (desc_addr[5:0] == 0) reads[desc_addr] = 1'b1;
       cause = check(desc_addr, desc);
-      if (cause != CAUSE_NONE) begin
-        status = STATUS_ERROR;
+      if (cause != ERROR_NONE) begin
+        status = DONE_ERROR;
         return;
       end
-      status = STATUS_OK;
+      status = DONE_OK;
       rows_g = int'(desc.cfg.g);
-      depth = desc.cfg.d_code == D_CODE_128 ? 128 : 64;
+      depth = desc.cfg.d_code == D128_CODE ? 128 : 64;
       load_q();
       k_nan = 0;
       foreach (elem_nan[d]) elem_nan[d] = 0;
@@ -326,7 +325,7 @@ package mxu_att_ref_pkg;
       for (int g = 0; g < rows_g; g++) begin
         for (int i = 0; i < depth; i++) begin
           if (i % ROW_BYTES == 0) row = read(desc.q_addr + 64'(g * depth + i));
-          fp8_decode(row[8*(i%ROW_BYTES)+:8], desc.cfg.q_fmt == FP8_E5M2, bad, neg, q_sig[g][i],
+          fp8_decode(row[8*(i%ROW_BYTES)+:8], desc.cfg.q_fmt == E5M2_CODE, bad, neg, q_sig[g][i],
                      q_lsb[g][i]);
           if (neg) q_sig[g][i] = -q_sig[g][i];
           q_nan[g] |= bad;
@@ -345,8 +344,8 @@ package mxu_att_ref_pkg;
 
     protected function void run_block(bit [31:0] block, bit first);
       bit         mask[16];
-      int         k_sig[16][D_MAX], k_lsb[16][D_MAX];
-      int         v_sig[16][D_MAX], v_lsb[16][D_MAX];
+      int         k_sig[16][LARGEST_D], k_lsb[16][LARGEST_D];
+      int         v_sig[16][LARGEST_D], v_lsb[16][LARGEST_D];
       bit [511:0] row;
       bit [63:0]  offset;
       bit [31:0]  token;
@@ -363,14 +362,14 @@ package mxu_att_ref_pkg;
         for (int h = 0; h < depth / ROW_BYTES; h++) begin
           row = read(desc.k_base + offset + 64'(ROW_BYTES * h));
           for (int b = 0; b < ROW_BYTES; b++) begin
-            fp8_decode(row[8*b+:8], desc.cfg.k_fmt == FP8_E5M2, bad, neg,
+            fp8_decode(row[8*b+:8], desc.cfg.k_fmt == E5M2_CODE, bad, neg,
                        k_sig[j][ROW_BYTES*h+b], k_lsb[j][ROW_BYTES*h+b]);
             if (neg) k_sig[j][ROW_BYTES*h+b] *= -1;
             k_nan |= bad;
           end
           row = read(desc.v_base + offset + 64'(ROW_BYTES * h));
           for (int b = 0; b < ROW_BYTES; b++) begin
-            fp8_decode(row[8*b+:8], desc.cfg.v_fmt == FP8_E5M2, bad, neg,
+            fp8_decode(row[8*b+:8], desc.cfg.v_fmt == E5M2_CODE, bad, neg,
                        v_sig[j][ROW_BYTES*h+b], v_lsb[j][ROW_BYTES*h+b]);
             if (neg) v_sig[j][ROW_BYTES*h+b] *= -1;
             elem_nan[ROW_BYTES*h+b] |= bad;
@@ -468,7 +467,7 @@ package mxu_att_ref_pkg;
     protected function void finish();
       int        bytes_per = desc.cfg.out_bf16 ? 2 : 4;
       int        man = desc.cfg.out_bf16 ? BF16_MAN : FP32_MAN;
-      bit [31:0] nan = desc.cfg.out_bf16 ? 32'(BF16_QNAN) : FP32_QNAN;
+      bit [31:0] nan = desc.cfg.out_bf16 ? 32'(BF16_NAN) : FP32_NAN;
       bit [31:0] value;
       bit [7:0]  image[];
       int        offset;
@@ -476,8 +475,8 @@ package mxu_att_ref_pkg;
 
       image = new[rows_g * depth * bytes_per];
       for (int g = 0; g < rows_g; g++) begin
-        flags[FLAG_INVALID] |= q_nan[g];
-        flags[FLAG_RANGE] |= range_row[g];
+        flags[INVALID_BIT] |= q_nan[g];
+        flags[RANGE_BIT] |= range_row[g];
         if (!range_row[g]) r_bits[g] = fp_divide(desc.out_scale, l_bits[g]);
         else l_bits[g] = 0;
         for (int d = 0; d < depth; d++) begin
@@ -485,14 +484,14 @@ package mxu_att_ref_pkg;
             value = nan;
           end else begin
             value = fp_multiply(o_bits[g][d], r_bits[g], man);
-            if (value[8+man-1-:8] == 8'hFF) flags[FLAG_OVERFLOW] = 1;
+            if (value[8+man-1-:8] == 8'hFF) flags[OVERFLOW_BIT] = 1;
           end
           offset = (g * depth + d) * bytes_per;
           for (int b = 0; b < bytes_per; b++) image[offset+b] = value[8*b+:8];
         end
       end
-      flags[FLAG_INVALID] |= k_nan;
-      for (int d = 0; d < depth; d++) flags[FLAG_INVALID] |= elem_nan[d];
+      flags[INVALID_BIT] |= k_nan;
+      for (int d = 0; d < depth; d++) flags[INVALID_BIT] |= elem_nan[d];
 
       for (int i = 0; i < image.size() / ROW_BYTES; i++) begin
         for (int b = 0; b < ROW_BYTES; b++) data[8*b+:8] = image[ROW_BYTES*i+b];

@@ -4,12 +4,12 @@ class mxu_att_tb_cmd;
   int number;  // position in the test
   id_t id;
   addr_t desc_addr;
-  att_desc_t desc;
+  descriptor_t desc;
   string label;  // what the stimulus was built for
 
   // expectation
   bit predicted;
-  status_e exp_status;
+  done_status_e exp_status;
   cause_t exp_cause;
   flags_t exp_flags;
   row_data_t exp_o[addr_t];  // every O row of an OK command
@@ -33,7 +33,7 @@ class mxu_att_tb_cmd;
   bit o_seen[addr_t];
   bit read_fault;  // a read of the command faulted
   int fault_cycle = -1;  // its response
-  stream_e first_fault_stream;  // of the first faulted read response
+  request_stream_e first_fault_stream;  // of the first faulted read response
   bit any_fault;
   longint fault_seq;
   att_done_t fault_report;  // the oldest faulted request, as a report
@@ -55,7 +55,7 @@ class mxu_att_tb_cmd;
   endfunction
 
   function int d();
-    return desc.cfg.d_code == D_CODE_128 ? 128 : 64;
+    return desc.cfg.d_code == D128_CODE ? 128 : 64;
   endfunction
 
   function int tokens_per_page();
@@ -85,7 +85,7 @@ class mxu_att_tb_cmd;
     return base + offset + addr_t'(h * ROW_BYTES);
   endfunction
 
-  function void add_read(addr_t a, stream_e s, longint key = 0);
+  function void add_read(addr_t a, request_stream_e s, longint key = 0);
     addr_t r = mxu_att_tb_mem::row_of(a);
     if (!streams_of.exists(r)) streams_of[r] = '0;
     streams_of[r][s] = 1'b1;
@@ -107,16 +107,16 @@ class mxu_att_tb_cmd;
     int unsigned first_page = desc.start_token >> n;
     int unsigned last_page = (desc.end_token - 1) >> n;
     for (int i = 0; i < g() * halves; i++) begin
-      add_read(desc.q_addr + addr_t'(i * ROW_BYTES), STREAM_Q, i);
+      add_read(desc.q_addr + addr_t'(i * ROW_BYTES), READ_Q, i);
     end
     for (longint unsigned p = first_page; p <= last_page; p++) begin
-      add_read(desc.bt_addr + addr_t'(p * 4), STREAM_BT, longint'((desc.bt_addr + addr_t'(p * 4)) >> 6));
+      add_read(desc.bt_addr + addr_t'(p * 4), READ_BT, longint'((desc.bt_addr + addr_t'(p * 4)) >> 6));
     end
     for (longint unsigned t = desc.start_token; t < desc.end_token; t++) begin
       int unsigned block = int'(t >> 4);
       for (int h = 0; h < halves; h++) begin
-        add_read(kv_row(mem, desc.k_base, int'(t), h), STREAM_K, longint'(2 * t + h));
-        add_read(kv_row(mem, desc.v_base, int'(t), h), STREAM_V, longint'(2 * t + h));
+        add_read(kv_row(mem, desc.k_base, int'(t), h), READ_K, longint'(2 * t + h));
+        add_read(kv_row(mem, desc.v_base, int'(t), h), READ_V, longint'(2 * t + h));
       end
       if (extra) continue;
       if (!k_rows_of_block.exists(block)) k_rows_of_block[block] = 0;
@@ -129,14 +129,14 @@ class mxu_att_tb_cmd;
     return streams_of.exists(mxu_att_tb_mem::row_of(a));
   endfunction
 
-  function stream_e stream_of(addr_t a);
+  function request_stream_e stream_of(addr_t a);
     logic [7:0] bits = streams_of[mxu_att_tb_mem::row_of(a)];
-    for (int s = 0; s < 5; s++) if (bits[s]) return stream_e'(s);
-    return STREAM_O;
+    for (int s = 0; s < 5; s++) if (bits[s]) return request_stream_e'(s);
+    return WRITE_O;
   endfunction
 
   function bit is_kv(addr_t a);
-    return may_read(a) && stream_of(a) inside {STREAM_K, STREAM_V};
+    return may_read(a) && stream_of(a) inside {READ_K, READ_V};
   endfunction
 
   // The same descriptor sent again as a new command

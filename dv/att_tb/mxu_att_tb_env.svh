@@ -185,13 +185,14 @@ class mxu_att_tb_env;
                       cycle, sb.abort_cycle));
     end
     if (abort_wait_ready) begin
-      int limit = (abort_rsp_cycle > sb.abort_cycle ? abort_rsp_cycle : sb.abort_cycle) + 16;
+      int limit = (abort_rsp_cycle > sb.abort_cycle ? abort_rsp_cycle : sb.abort_cycle) +
+          ABORT_READY_MAX;
       if (s_cmd_ready) begin
         abort_wait_ready  = 1'b0;
         abort_ready_cycle = cycle;
       end else if (!lsu.engine_open(cycle + 1) && cycle > limit) begin
-        error($sformatf("o_cmd_ready still low in cycle %0d, 16 cycles after the last response of the abort in cycle %0d",
-                        cycle, sb.abort_cycle));
+        error($sformatf("o_cmd_ready still low in cycle %0d, %0d cycles after the last response of the abort in cycle %0d",
+                        cycle, ABORT_READY_MAX, sb.abort_cycle));
         abort_wait_ready = 1'b0;
       end
     end

@@ -22,7 +22,7 @@ class mxu_att_tb_lsu;
   int delay_rows[addr_t];  // cycles added to the latency of every access to the row
   int write_delay;  // cycles added to the latency of every write
   lsu_entry_t open_q[$];
-  bit tag_open[N_TAGS];
+  bit tag_open[TAGS];
   longint seq;
   bit ready_state;
   int ready_left;
@@ -75,7 +75,7 @@ class mxu_att_tb_lsu;
     string violation = "";
     addr_t row = mxu_att_tb_mem::row_of(q.addr);
     if (tag_open[q.tag]) violation = $sformatf("tag %0d reused while outstanding", q.tag);
-    else if (outstanding() >= N_TAGS) violation = "more than 32 requests outstanding";
+    else if (outstanding() >= TAGS) violation = $sformatf("more than %0d requests outstanding", TAGS);
 
     e.tag   = q.tag;
     e.write = q.write;

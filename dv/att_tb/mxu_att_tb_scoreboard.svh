@@ -12,9 +12,9 @@ class mxu_att_tb_scoreboard;
 
   mxu_att_tb_cmd live[$];  // taken and not reported, in command order
   mxu_att_tb_cmd reported[$];
-  mxu_att_tb_cmd tag_cmd[N_TAGS];
-  stream_e tag_stream[N_TAGS];
-  longint tag_seq[N_TAGS];
+  mxu_att_tb_cmd tag_cmd[TAGS];
+  request_stream_e tag_stream[TAGS];
+  longint tag_seq[TAGS];
   int abort_cycle = -1;  // last abort pulse with commands in the engine
   bit aborting;
   int abort_extra;  // requests first shown after that pulse
@@ -82,7 +82,7 @@ class mxu_att_tb_scoreboard;
     row_data_t row;
     c.accept_cycle = cycle;
     row = mem.read_row(mxu_att_tb_mem::row_of(c.desc_addr));
-    c.desc = att_desc_t'(row);
+    c.desc = descriptor_t'(row);
     predict(c, mem);
     if (trace) begin
       string sums = "";
@@ -90,8 +90,8 @@ class mxu_att_tb_scoreboard;
       $display("%0d expect %s status %0d cause %0d flags 0x%0h l%s", cycle, c.show(), model.status,
                model.cause, model.flags, sums);
     end
-    if (c.desc_addr[5:0] == 0) c.add_read(c.desc_addr, STREAM_DESC);
-    if (model.status == STATUS_OK) begin
+    if (c.desc_addr[5:0] == 0) c.add_read(c.desc_addr, READ_DESC);
+    if (model.status == DONE_OK) begin
       c.map_reads(mem);
       check_read_set(c);
       if (c.exp_o.size() != c.o_row_count()) begin
@@ -109,7 +109,7 @@ class mxu_att_tb_scoreboard;
   function void map_late(mxu_att_tb_cmd c);
     mxu_att_tb_view after = new(mem);
     foreach (live[n]) begin
-      if (live[n].exp_status != STATUS_OK) continue;
+      if (live[n].exp_status != DONE_OK) continue;
       foreach (c.streams_of[a]) if (live[n].in_o(a)) c.late = 1'b1;
       foreach (live[n].exp_o[a]) after.write_row(a, live[n].exp_o[a]);
     end
@@ -129,8 +129,8 @@ class mxu_att_tb_scoreboard;
     c.fence_wait = 1'b0;
     c.clear_map();
     predict(c, mem);
-    if (c.desc_addr[5:0] == 0) c.add_read(c.desc_addr, STREAM_DESC);
-    if (c.exp_status == STATUS_OK) begin
+    if (c.desc_addr[5:0] == 0) c.add_read(c.desc_addr, READ_DESC);
+    if (c.exp_status == DONE_OK) begin
       c.map_reads(mem);
       check_read_set(c);
     end
@@ -207,7 +207,7 @@ class mxu_att_tb_scoreboard;
   // Checks a request taken in this cycle, first shown on the port in cycle shown
   function void request(mem_req_t q, lsu_entry_t e, int shown);
     mxu_att_tb_cmd c;
-    stream_e s;
+    request_stream_e s;
     string kind = q.write ? "write" : "read";
     last_kv = 1'b0;
     if (q.addr[5:0] != 0) error($sformatf("%s at 0x%0h is not 64-byte aligned", kind, q.addr));
@@ -228,7 +228,7 @@ class mxu_att_tb_scoreboard;
       return;
     end
 
-    s = q.write ? STREAM_O : c.stream_of(q.addr);
+    s = q.write ? WRITE_O : c.stream_of(q.addr);
     tag_stream[q.tag] = s;
     c.outstanding++;
     if (c.first_req_cycle < 0) c.first_req_cycle = cycle;
@@ -253,12 +253,7 @@ class mxu_att_tb_scoreboard;
     if (e.fault && (!c.any_fault || e.seq < c.fault_seq)) begin
       c.any_fault = 1'b1;
       c.fault_seq = e.seq;
-      c.fault_report = '0;
-      c.fault_report.id = c.id;
-      c.fault_report.status = STATUS_FAULT;
-      c.fault_report.cause = e.cause;
-      c.fault_report.stream = s;
-      c.fault_report.addr = q.addr;
+      c.fault_report = done_report(c.id, DONE_FAULT, e.cause, s, '0, q.addr);
     end
 
     if (q.write) write(c, q, e);
@@ -266,14 +261,14 @@ class mxu_att_tb_scoreboard;
       if (c.late) c.got[mxu_att_tb_mem::row_of(q.addr)] = e.data;
       c.reads++;
       reads++;
-      if (s inside {STREAM_K, STREAM_V}) begin
+      if (s inside {READ_K, READ_V}) begin
         last_kv = 1'b1;
         c.kv_reads++;
         kv_requests++;
       end
-      if (s != STREAM_DESC && c.first_input_cycle < 0) c.first_input_cycle = shown;
-      if (s != STREAM_DESC) read_order(c, q.addr, s);
-      if (c.exp_status == STATUS_ERROR && s != STREAM_DESC) begin
+      if (s != READ_DESC && c.first_input_cycle < 0) c.first_input_cycle = shown;
+      if (s != READ_DESC) read_order(c, q.addr, s);
+      if (c.exp_status == DONE_ERROR && s != READ_DESC) begin
         error($sformatf("%s: read at 0x%0h after a descriptor that fails the check (cause %0d)",
                         c.show(), q.addr, c.exp_cause));
       end
@@ -284,7 +279,7 @@ class mxu_att_tb_scoreboard;
   // Q rows, block-table rows, K rows and V rows each go out in increasing order, the V rows
   // of a block only after every K row of that block, and a fenced command reads nothing but
   // its descriptor while an older command is unreported.
-  function void read_order(mxu_att_tb_cmd c, addr_t a, stream_e s);
+  function void read_order(mxu_att_tb_cmd c, addr_t a, request_stream_e s);
     addr_t r = mxu_att_tb_mem::row_of(a);
     longint key = c.order_key[r];
     if (c.desc.cfg.fence && older_unreported(c)) begin
@@ -296,11 +291,11 @@ class mxu_att_tb_scoreboard;
                       STREAM_NAME[s], a, key, c.last_key[s]));
     end
     c.last_key[s] = key;
-    if (s == STREAM_K) begin
+    if (s == READ_K) begin
       int unsigned block = int'(key / 32);
       if (!c.k_seen_of_block.exists(block)) c.k_seen_of_block[block] = 0;
       c.k_seen_of_block[block]++;
-    end else if (s == STREAM_V) begin
+    end else if (s == READ_V) begin
       int unsigned block = int'(key / 32);
       int seen = c.k_seen_of_block.exists(block) ? c.k_seen_of_block[block] : 0;
       if (seen != c.k_rows_of_block[block]) begin
@@ -336,7 +331,7 @@ class mxu_att_tb_scoreboard;
     if (has_last && q.addr < last) begin
       error($sformatf("%s: O row 0x%0h written after row 0x%0h", c.show(), q.addr, last));
     end
-    if (c.exp_status != STATUS_OK) begin
+    if (c.exp_status != DONE_OK) begin
       error($sformatf("%s: O row 0x%0h written by a command whose descriptor fails with cause %0d",
                       c.show(), q.addr, c.exp_cause));
       return;
@@ -393,7 +388,7 @@ class mxu_att_tb_scoreboard;
   // DONE REPORT
   function void done(att_done_t r);
     mxu_att_tb_cmd c;
-    att_done_t want = '0;
+    att_done_t want;
     reports++;
     status_count[r.status]++;
     if (live.size() == 0) begin
@@ -407,18 +402,14 @@ class mxu_att_tb_scoreboard;
     // o_cmd_ready may rise with the last ABORTED report
     if (live.size() == 0 || !live[0].aborted) aborting = 1'b0;
 
-    want.id = c.id;
     if (c.aborted && cycle > c.abort_cycle) begin
-      want.status = STATUS_ABORTED;
+      want = done_report(c.id, DONE_ABORTED);
     end else if (c.any_fault) begin
       want = c.fault_report;
-    end else if (c.exp_status == STATUS_ERROR) begin
-      want.status = STATUS_ERROR;
-      want.cause  = c.exp_cause;
-      want.addr   = c.desc_addr;
+    end else if (c.exp_status == DONE_ERROR) begin
+      want = done_report(c.id, DONE_ERROR, c.exp_cause, READ_DESC, '0, c.desc_addr);
     end else begin
-      want.status = STATUS_OK;
-      want.flags  = c.exp_flags;
+      want = done_report(c.id, DONE_OK, '0, READ_DESC, c.exp_flags);
       flags_seen |= c.exp_flags;
     end
     if (r != want) begin
@@ -430,11 +421,11 @@ class mxu_att_tb_scoreboard;
       error($sformatf("%s reported with %0d of its requests outstanding", c.show(), c.outstanding));
     end
     if (live.size() > 0 && live[0].fence_wait && !live[0].aborted) refresh_fenced(live[0]);
-    if (want.status == STATUS_ABORTED) return;
+    if (want.status == DONE_ABORTED) return;
     if (c.read_fault && c.writes != 0) begin
       error($sformatf("%s: %0d O rows written although a read faulted", c.show(), c.writes));
     end
-    if (want.status == STATUS_OK || (want.status == STATUS_FAULT && !c.read_fault)) begin
+    if (want.status == DONE_OK || (want.status == DONE_FAULT && !c.read_fault)) begin
       if (c.o_seen.size() != c.o_row_count()) begin
         error($sformatf("%s reported %s after %0d of its %0d O rows", c.show(),
                         STATUS_NAME[want.status], c.o_seen.size(), c.o_row_count()));
@@ -473,19 +464,19 @@ class mxu_att_tb_scoreboard;
   // REGISTERS
   function logic [31:0] counter_value(logic [REG_ADDR_W-1:0] a);
     case (a)
-      REG_BUSY_CYCLES: return busy_cycles;
-      REG_KV_BYTES_LO: return kv_bytes[31:0];
-      REG_KV_BYTES_HI: return kv_bytes[63:32];
-      REG_CMD_OK: return cmd_count[STATUS_OK];
-      REG_CMD_ERROR: return cmd_count[STATUS_ERROR];
-      REG_CMD_FAULT: return cmd_count[STATUS_FAULT];
-      REG_CMD_ABORTED: return cmd_count[STATUS_ABORTED];
+      BUSY_CYCLES_OFFSET: return busy_cycles;
+      KV_BYTES_LO_OFFSET: return kv_bytes[31:0];
+      KV_BYTES_HI_OFFSET: return kv_bytes[63:32];
+      CMD_OK_OFFSET: return cmd_count[DONE_OK];
+      CMD_ERROR_OFFSET: return cmd_count[DONE_ERROR];
+      CMD_FAULT_OFFSET: return cmd_count[DONE_FAULT];
+      CMD_ABORTED_OFFSET: return cmd_count[DONE_ABORTED];
       default: return '0;
     endcase
   endfunction
 
   function bit is_counter(logic [REG_ADDR_W-1:0] a);
-    return a >= REG_BUSY_CYCLES && a <= REG_CMD_ABORTED;
+    return a >= BUSY_CYCLES_OFFSET && a <= CMD_ABORTED_OFFSET;
   endfunction
 
   // A read taken in this cycle, with o_idle of this cycle
@@ -496,13 +487,15 @@ class mxu_att_tb_scoreboard;
     read_addr = addr;
     read_mask = '1;
     case (a)
-      REG_ID: read_expect = ID_VALUE;
-      REG_CAPS: read_expect = CAPS_VALUE;
-      REG_CTRL: read_expect = 32'(gate_en);
-      REG_STATUS: begin
-        read_expect = 32'(!idle);
+      ID_OFFSET: read_expect = ID_RESET;
+      CAPS_OFFSET: read_expect = CAPS_RESET;
+      CTRL_OFFSET: read_expect = 32'(gate_en) << GATE_EN_BIT;
+      STATUS_OFFSET: begin
+        read_expect = 32'(!idle) << BUSY_BIT;
         // ABORTING and the queue count follow internal timing while work is in the engine.
-        if (!(idle && live.size() == 0)) read_mask = 32'hFFFF_FFE1;
+        if (!(idle && live.size() == 0)) begin
+          read_mask = ~((32'd1 << ABORTING_BIT) | (32'd7 << QUEUE_COUNT_LSB));
+        end
       end
       default: begin
         read_expect = counter_value(a);
@@ -514,7 +507,7 @@ class mxu_att_tb_scoreboard;
   function void reg_write(logic [REG_ADDR_W-1:0] addr, logic [31:0] data);
     logic [REG_ADDR_W-1:0] a = {addr[REG_ADDR_W-1:2], 2'b00};
     reg_writes++;
-    if (a == REG_CTRL) gate_en = data[CTRL_GATE_EN_BIT];
+    if (a == CTRL_OFFSET) gate_en = data[GATE_EN_BIT];
     if (is_counter(a)) clear_q.push_back(a);
   endfunction
 
@@ -528,36 +521,37 @@ class mxu_att_tb_scoreboard;
         error($sformatf("register 0x%02h read 0x%08h, expected 0x%08h (bits checked 0x%08h)",
                         read_addr, data, read_expect, read_mask));
       end
-      if ({read_addr[REG_ADDR_W-1:2], 2'b00} == REG_STATUS && data[4:2] > 3'd4) begin
-        error($sformatf("STATUS shows %0d queued commands", data[4:2]));
+      if ({read_addr[REG_ADDR_W-1:2], 2'b00} == STATUS_OFFSET &&
+          int'(data[QUEUE_COUNT_LSB+:3]) > QUEUE_DEPTH) begin
+        error($sformatf("STATUS shows %0d queued commands", data[QUEUE_COUNT_LSB+:3]));
       end
     end
     read_open = 1'b0;
   endfunction
 
   // Counter updates of this cycle, after the reads of this cycle saw the old values
-  function void cycle_end(bit busy, bit kv_taken, bit report, status_e status);
+  function void cycle_end(bit busy, bit kv_taken, bit report, logic [1:0] status);
     bit bumped[logic [REG_ADDR_W-1:0]];
     if (busy) begin
       busy_cycles++;
-      bumped[REG_BUSY_CYCLES] = 1'b1;
+      bumped[BUSY_CYCLES_OFFSET] = 1'b1;
     end
     if (kv_taken) begin
       kv_bytes += 64;
-      bumped[REG_KV_BYTES_LO] = 1'b1;
-      bumped[REG_KV_BYTES_HI] = 1'b1;
+      bumped[KV_BYTES_LO_OFFSET] = 1'b1;
+      bumped[KV_BYTES_HI_OFFSET] = 1'b1;
     end
     if (report) begin
       cmd_count[status]++;
-      bumped[REG_CMD_OK + 8'(4 * int'(status))] = 1'b1;
+      bumped[CMD_OK_OFFSET + 8'(4 * int'(status))] = 1'b1;
     end
     foreach (clear_q[n]) begin
       logic [REG_ADDR_W-1:0] a = clear_q[n];
       case (a)
-        REG_BUSY_CYCLES: busy_cycles = '0;
-        REG_KV_BYTES_LO: kv_bytes[31:0] = '0;
-        REG_KV_BYTES_HI: kv_bytes[63:32] = '0;
-        default: cmd_count[(int'(a) - int'(REG_CMD_OK)) / 4] = '0;
+        BUSY_CYCLES_OFFSET: busy_cycles = '0;
+        KV_BYTES_LO_OFFSET: kv_bytes[31:0] = '0;
+        KV_BYTES_HI_OFFSET: kv_bytes[63:32] = '0;
+        default: cmd_count[(int'(a) - int'(CMD_OK_OFFSET)) / 4] = '0;
       endcase
       // The order of a clear and an increment in one cycle is not defined.
       if (bumped.exists(a)) counter_unknown[a] = 1'b1;

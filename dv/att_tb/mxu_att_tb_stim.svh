@@ -60,7 +60,7 @@ class mxu_att_tb_stim;
 
   // placed by build()
   addr_t       desc_addr;
-  att_desc_t   desc;
+  descriptor_t desc;
 
   function int d();
     return d128 ? 128 : 64;
@@ -114,8 +114,8 @@ class mxu_att_tb_stim;
 
     // descriptor fields
     desc                 = '0;
-    desc.cfg.g           = G_W'(g);
-    desc.cfg.d_code      = d128 ? D_CODE_128 : D_CODE_64;
+    desc.cfg.g           = 4'(g);
+    desc.cfg.d_code      = d128 ? D128_CODE : D64_CODE;
     desc.cfg.q_fmt       = {1'b0, q_e5m2};
     desc.cfg.k_fmt       = {1'b0, k_e5m2};
     desc.cfg.v_fmt       = {1'b0, v_e5m2};
@@ -258,28 +258,28 @@ class mxu_att_tb_stim;
 
     if (error_cause != 0) break_desc();
     mem.write_row(desc_addr, row_data_t'(desc));
-    if (error_cause == int'(CAUSE_DESC_ALIGN)) desc_addr += addr_t'(8 * $urandom_range(7, 1));
+    if (error_cause == int'(ERROR_DESC_ALIGN)) desc_addr += addr_t'(8 * $urandom_range(7, 1));
   endfunction
 
   // Makes exactly the check of error_cause fail, with every earlier check passing
   function void break_desc();
     case (error_cause)
-      int'(CAUSE_G): desc.cfg.g = $urandom_range(1, 0) != 0 ? 4'd0 : 4'(9 + $urandom_range(6, 0));
-      int'(CAUSE_D): desc.cfg.d_code = 2'(2 + $urandom_range(1, 0));
-      int'(CAUSE_FORMAT): begin
+      int'(ERROR_G): desc.cfg.g = $urandom_range(1, 0) != 0 ? 4'd0 : 4'(9 + $urandom_range(6, 0));
+      int'(ERROR_D): desc.cfg.d_code = 2'(2 + $urandom_range(1, 0));
+      int'(ERROR_FORMAT): begin
         case ($urandom_range(2, 0))
           0: desc.cfg.q_fmt = 2'(2 + $urandom_range(1, 0));
           1: desc.cfg.k_fmt = 2'(2 + $urandom_range(1, 0));
           default: desc.cfg.v_fmt = 2'(2 + $urandom_range(1, 0));
         endcase
       end
-      int'(CAUSE_PAGE): desc.cfg.page_code = 3'(5 + $urandom_range(2, 0));
-      int'(CAUSE_SHIFT): desc.cfg.page_shift = 6'($urandom_range(5, 0));
-      int'(CAUSE_RANGE): begin
+      int'(ERROR_PAGE): desc.cfg.page_code = 3'(5 + $urandom_range(2, 0));
+      int'(ERROR_SHIFT): desc.cfg.page_shift = 6'($urandom_range(5, 0));
+      int'(ERROR_RANGE): begin
         desc.end_token = desc.start_token;
         if (desc.start_token > 0 && $urandom_range(1, 0) != 0) desc.end_token = desc.start_token - 1;
       end
-      int'(CAUSE_ALIGN): begin
+      int'(ERROR_ALIGN): begin
         case ($urandom_range(4, 0))
           0: desc.q_addr += 16;
           1: desc.o_addr += 32;
@@ -288,10 +288,10 @@ class mxu_att_tb_stim;
           default: desc.bt_addr += 2;
         endcase
       end
-      int'(CAUSE_STRIDE): desc.token_stride += 32;
-      int'(CAUSE_RESERVED): desc.cfg.reserved = 9'(1 << $urandom_range(8, 0));
-      int'(CAUSE_SCORE_SCALE): desc.score_scale = $urandom_range(1, 0) != 0 ? 32'h7F80_0000 : 32'hFFC0_0001;
-      int'(CAUSE_OUT_SCALE): begin
+      int'(ERROR_STRIDE): desc.token_stride += 32;
+      int'(ERROR_RESERVED): desc.cfg.reserved = 9'(1 << $urandom_range(8, 0));
+      int'(ERROR_SCORE_SCALE): desc.score_scale = $urandom_range(1, 0) != 0 ? 32'h7F80_0000 : 32'hFFC0_0001;
+      int'(ERROR_OUT_SCALE): begin
         case ($urandom_range(2, 0))
           0: desc.out_scale = 32'h7F00_0000;  // 2^127
           1: desc.out_scale = 32'hFE80_0000;  // -2^126

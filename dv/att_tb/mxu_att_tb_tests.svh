@@ -66,7 +66,7 @@ virtual class mxu_att_tb_test;
   endfunction
 
   // A faulting row of the command, from the rows it reads
-  function addr_t pick_row(mxu_att_tb_cmd c, stream_e want, bit any_stream = 1'b0);
+  function addr_t pick_row(mxu_att_tb_cmd c, request_stream_e want, bit any_stream = 1'b0);
     mxu_att_tb_cmd probe = c.copy(0, 0);
     addr_t rows[$];
     probe.map_reads(env.mem);
@@ -76,7 +76,7 @@ virtual class mxu_att_tb_test;
   endfunction
 
   function void require_ok(mxu_att_tb_cmd c);
-    require(c.report_cycle >= 0 && c.seen.status == STATUS_OK && c.exp_status == STATUS_OK,
+    require(c.report_cycle >= 0 && c.seen.status == DONE_OK && c.exp_status == DONE_OK,
             $sformatf("%s did not report OK", c.show()));
   endfunction
 
@@ -85,18 +85,18 @@ virtual class mxu_att_tb_test;
   endfunction
 
   // Rewrites the descriptor of a command that has not been offered yet
-  function void patch_desc(mxu_att_tb_cmd c, att_desc_t desc);
+  function void patch_desc(mxu_att_tb_cmd c, descriptor_t desc);
     env.mem.write_row(c.desc_addr, row_data_t'(desc));
     c.desc = desc;
   endfunction
 
   // First or last row of a stream in the order the command requests it
-  function addr_t edge_row(mxu_att_tb_cmd c, stream_e want, bit last);
+  function addr_t edge_row(mxu_att_tb_cmd c, request_stream_e want, bit last);
     mxu_att_tb_cmd probe = c.copy(0, 0);
     addr_t pick = c.desc_addr;
     longint best = 0;
     bit found = 1'b0;
-    if (want == STREAM_DESC) return c.desc_addr;
+    if (want == READ_DESC) return c.desc_addr;
     probe.map_reads(env.mem);
     foreach (probe.streams_of[a]) begin
       longint key = probe.order_key[a];
@@ -146,8 +146,9 @@ class one_block_test extends mxu_att_tb_test;
     require(env.sb.o_rows_checked == 64, $sformatf("%0d O rows checked, 64 expected",
                                                    env.sb.o_rows_checked));
     figure("latency", latency(c), "cycles");
-    require(latency(c) <= 400, $sformatf("one block took %0d cycles from acceptance to report, 400 allowed",
-                                         latency(c)));
+    require(latency(c) <= LATENCY_ONE_BLOCK_MAX,
+            $sformatf("one block took %0d cycles from acceptance to report, %0d allowed",
+                      latency(c), LATENCY_ONE_BLOCK_MAX));
   endtask
 endclass
 
@@ -454,9 +455,9 @@ class specials_test extends mxu_att_tb_test;
     void'(env.push(st));
 
     env.wait_quiet();
-    require(env.sb.flags_seen[FLAG_INVALID], "no command expected the invalid flag");
-    require(env.sb.flags_seen[FLAG_RANGE], "no command expected the range flag");
-    require(env.sb.flags_seen[FLAG_OVERFLOW], "no command expected the overflow flag");
+    require(env.sb.flags_seen[INVALID_BIT], "no command expected the invalid flag");
+    require(env.sb.flags_seen[RANGE_BIT], "no command expected the range flag");
+    require(env.sb.flags_seen[OVERFLOW_BIT], "no command expected the overflow flag");
     foreach (env.pushed[n]) require_ok(env.pushed[n]);
     c = env.pushed[3];
     require(c.exp_flags == 0, "NaN in masked tokens changed the expected flags");
@@ -490,33 +491,33 @@ class regs_test extends mxu_att_tb_test;
     foreach (unlisted[n]) env.reg_read(unlisted[n], data);
     env.reg_read(8'h01, data);
     env.reg_read(8'h07, data);
-    require(data == CAPS_VALUE, $sformatf("CAPS at 0x07 read 0x%08h", data));
-    env.reg_write(REG_ID, '1);
-    env.reg_write(REG_CAPS, '0);
-    env.reg_write(REG_STATUS, '1);
+    require(data == CAPS_RESET, $sformatf("CAPS at 0x07 read 0x%08h", data));
+    env.reg_write(ID_OFFSET, '1);
+    env.reg_write(CAPS_OFFSET, '0);
+    env.reg_write(STATUS_OFFSET, '1);
     env.reg_write(8'h44, '1);
     read_all();
 
     // GATE_EN alone is writable
-    env.reg_write(REG_CTRL, '1);
-    env.reg_read(REG_CTRL, data);
-    require(data == 32'h1, $sformatf("CTRL read 0x%08h after writing all ones", data));
-    env.reg_write(REG_CTRL, 32'h0);
-    env.reg_read(REG_CTRL, data);
-    env.reg_write(REG_CTRL, 32'h1);
+    env.reg_write(CTRL_OFFSET, '1);
+    env.reg_read(CTRL_OFFSET, data);
+    require(data == 32'd1 << GATE_EN_BIT, $sformatf("CTRL read 0x%08h after writing all ones", data));
+    env.reg_write(CTRL_OFFSET, 32'h0);
+    env.reg_read(CTRL_OFFSET, data);
+    env.reg_write(CTRL_OFFSET, 32'h1);
 
     // reports of every status
     for (int n = 0; n < 3; n++) void'(env.push(rand_stim(2)));
     st = stim(8, 1'b1, 0, 0, 16);
-    st.error_cause = int'(CAUSE_G);
+    st.error_cause = int'(ERROR_G);
     void'(env.push(st));
     st = stim(8, 1'b1, 0, 0, 16);
-    st.error_cause = int'(CAUSE_OUT_SCALE);
+    st.error_cause = int'(ERROR_OUT_SCALE);
     void'(env.push(st));
     c = env.push(stim(4, 1'b1, 0, 0, 48));
-    env.lsu.add_fault(pick_row(c, STREAM_K), 4'd9);
+    env.lsu.add_fault(pick_row(c, READ_K), 4'd9);
     env.wait_cycles(40);
-    env.reg_read(REG_STATUS, data);
+    env.reg_read(STATUS_OFFSET, data);
     env.wait_quiet();
     read_all();
 
@@ -525,12 +526,12 @@ class regs_test extends mxu_att_tb_test;
     for (int n = 0; n < 4; n++) void'(env.push(stim(8, 1'b1, 0, 0, 64)));
     env.drv.pause = 1'b0;
     env.wait_cycles(60);
-    env.reg_read(REG_STATUS, data);
+    env.reg_read(STATUS_OFFSET, data);
     env.abort();
     env.wait_quiet();
     read_all();
-    require(env.sb.cmd_count[STATUS_OK] >= 3 && env.sb.cmd_count[STATUS_ERROR] == 2 &&
-            env.sb.cmd_count[STATUS_FAULT] == 1 && env.sb.cmd_count[STATUS_ABORTED] > 0,
+    require(env.sb.cmd_count[DONE_OK] >= 3 && env.sb.cmd_count[DONE_ERROR] == 2 &&
+            env.sb.cmd_count[DONE_FAULT] == 1 && env.sb.cmd_count[DONE_ABORTED] > 0,
             $sformatf("report counts OK %0d ERROR %0d FAULT %0d ABORTED %0d",
                       env.sb.cmd_count[0], env.sb.cmd_count[1], env.sb.cmd_count[2],
                       env.sb.cmd_count[3]));
@@ -562,7 +563,7 @@ class gating_test extends mxu_att_tb_test;
 
     for (int run = 0; run < 2; run++) begin
       env.reset(3);
-      env.reg_write(REG_CTRL, 32'(run));
+      env.reg_write(CTRL_OFFSET, 32'(run));
       env.wait_cycles(10);
       foreach (shapes[n]) begin
         if (run == 0) first.push_back(env.push(shapes[n]));
@@ -599,8 +600,8 @@ class errors_test extends mxu_att_tb_test;
       if (cause % 4 == 0) void'(env.push(rand_stim(2)));
     end
     env.wait_quiet();
-    require(env.sb.status_count[STATUS_ERROR] == 12, $sformatf("%0d ERROR reports, 12 expected",
-                                                               env.sb.status_count[STATUS_ERROR]));
+    require(env.sb.status_count[DONE_ERROR] == 12, $sformatf("%0d ERROR reports, 12 expected",
+                                                             env.sb.status_count[DONE_ERROR]));
   endtask
 endclass
 
@@ -611,20 +612,20 @@ class faults_test extends mxu_att_tb_test;
   endfunction
 
   task body();
-    stream_e streams[6] = '{STREAM_DESC, STREAM_Q, STREAM_BT, STREAM_K, STREAM_V, STREAM_O};
+    request_stream_e streams[6] = '{READ_DESC, READ_Q, READ_BT, READ_K, READ_V, WRITE_O};
     env.cfg.random_latency(4, 30, 85);
     foreach (streams[n]) begin
       mxu_att_tb_cmd c = env.push(stim($urandom_range(8, 1), 1'($urandom), $urandom_range(1, 0),
                                        $urandom_range(40, 0), 60 + $urandom_range(40, 0)));
       cause_t cause = cause_t'($urandom_range(15, 1));
-      if (streams[n] == STREAM_DESC) env.lsu.add_fault(c.desc_addr, cause);
-      else if (streams[n] == STREAM_O) env.lsu.add_fault(c.desc.o_addr + 64 * $urandom_range(3, 0), cause);
+      if (streams[n] == READ_DESC) env.lsu.add_fault(c.desc_addr, cause);
+      else if (streams[n] == WRITE_O) env.lsu.add_fault(c.desc.o_addr + 64 * $urandom_range(3, 0), cause);
       else env.lsu.add_fault(pick_row(c, streams[n]), cause);
       void'(env.push(rand_stim(2)));
     end
     env.wait_quiet();
-    require(env.sb.status_count[STATUS_FAULT] == 6, $sformatf("%0d FAULT reports, 6 expected",
-                                                              env.sb.status_count[STATUS_FAULT]));
+    require(env.sb.status_count[DONE_FAULT] == 6, $sformatf("%0d FAULT reports, 6 expected",
+                                                            env.sb.status_count[DONE_FAULT]));
   endtask
 endclass
 
@@ -645,7 +646,7 @@ class random_test extends mxu_att_tb_test;
     st.bt_unaligned = 1'($urandom);
     c = env.push(st);
     if (pick >= 10 && pick < 20) begin
-      env.lsu.add_fault(pick_row(c, STREAM_K, 1'b1), cause_t'($urandom_range(15, 1)),
+      env.lsu.add_fault(pick_row(c, READ_K, 1'b1), cause_t'($urandom_range(15, 1)),
                         1'($urandom));
     end else if (pick >= 20 && pick < 24 && st.error_cause == 0) begin
       env.lsu.add_fault(c.desc.o_addr + 64 * $urandom_range(c.o_row_count() - 1, 0),
@@ -662,17 +663,17 @@ class random_test extends mxu_att_tb_test;
     env.cfg.gap_pct = $urandom_range(60, 0);
 
     // random state before a reset that cuts commands in flight
-    env.reg_write(REG_CTRL, 32'($urandom));
+    env.reg_write(CTRL_OFFSET, 32'($urandom));
     for (int n = 0; n < 3; n++) void'(push_random());
     env.wait_cycles($urandom_range(400, 20));
     env.drv.drop_commands();
     env.reset($urandom_range(3, 1));
-    env.reg_write(REG_CTRL, 32'($urandom));
+    env.reg_write(CTRL_OFFSET, 32'($urandom));
 
     for (int n = 0; n < 24; n++) begin
       void'(push_random());
       if ($urandom_range(5, 0) == 0) env.wait_cycles($urandom_range(300, 1));
-      if ($urandom_range(7, 0) == 0) env.reg_write(REG_CTRL, 32'($urandom));
+      if ($urandom_range(7, 0) == 0) env.reg_write(CTRL_OFFSET, 32'($urandom));
       if ($urandom_range(7, 0) == 0) env.reg_read(8'(4 * $urandom_range(11, 0)), data);
       if (aborts > 0 && $urandom_range(7, 0) == 0) begin
         env.wait_cycles($urandom_range(200, 1));
@@ -701,8 +702,8 @@ class lsu_edges_test extends mxu_att_tb_test;
     cmds.push_back(env.push(stim(8, 1'b1, 1, 0, 128)));
     env.wait_quiet();
     foreach (cmds[n]) require_ok(cmds[n]);
-    require(env.lsu.max_open == N_TAGS,
+    require(env.lsu.max_open == TAGS,
             $sformatf("at most %0d requests outstanding, never all %0d tags", env.lsu.max_open,
-                      N_TAGS));
+                      TAGS));
   endtask
 endclass

@@ -31,7 +31,7 @@ class fence_test extends mxu_att_tb_test;
   endfunction
 
   function void place_o(mxu_att_tb_cmd w, addr_t x);
-    att_desc_t desc = w.desc;
+    descriptor_t desc = w.desc;
     desc.o_addr = x;
     patch_desc(w, desc);
   endfunction
@@ -191,7 +191,7 @@ class reset_test extends mxu_att_tb_test;
       end
       "fault": begin
         a = env.push(stim(8, 1'b1, 0, 0, 128));
-        env.lsu.add_fault(edge_row(a, STREAM_K, 1'b0), 4'd3, 1'b1);
+        env.lsu.add_fault(edge_row(a, READ_K, 1'b0), 4'd3, 1'b1);
         void'(env.push(rand_stim(3)));
         while (!(a.read_fault && a.outstanding > 2) && env.cycle < watchdog) env.wait_cycles(1);
         require(a.read_fault && a.outstanding > 2, "no fault drain to reset into");
@@ -261,7 +261,7 @@ class abort_test extends mxu_att_tb_test;
         env.cfg.idle_hold = 300;
         env.reset(2);
         requests = env.lsu.requests;
-        for (int n = 0; n < CMD_QUEUE_DEPTH; n++) queued.push_back(env.push(stim(8, 1'b1, 0, 0, 64)));
+        for (int n = 0; n < QUEUE_DEPTH; n++) queued.push_back(env.push(stim(8, 1'b1, 0, 0, 64)));
         wait_until_taken(queued[$]);
         require(env.lsu.requests == requests, "requests before i_mem_idle was high");
         abort_and_offer(next);
@@ -292,7 +292,7 @@ class abort_test extends mxu_att_tb_test;
       "fault": begin
         env.cfg.random_latency(30, 60, 100);
         a = env.push(stim(8, 1'b1, 0, 0, 128));
-        env.lsu.add_fault(edge_row(a, STREAM_K, 1'b0), 4'd5, 1'b1);
+        env.lsu.add_fault(edge_row(a, READ_K, 1'b0), 4'd5, 1'b1);
         void'(env.push(rand_stim(2)));
         while (!(a.read_fault && a.outstanding > 2) && env.cycle < watchdog) env.wait_cycles(1);
         require(a.read_fault && a.outstanding > 2, "no fault drain to abort");
@@ -307,7 +307,7 @@ class abort_test extends mxu_att_tb_test;
         next = env.push(rand_stim(2));
         env.wait_quiet();
         require_ok(next);
-        require(env.sb.status_count[STATUS_ABORTED] == 0, "an abort of an empty engine reported");
+        require(env.sb.status_count[DONE_ABORTED] == 0, "an abort of an empty engine reported");
 
         // right after a report, with the next command in the engine
         a = env.push(stim(8, 1'b1, 0, 0, 48));
@@ -319,8 +319,8 @@ class abort_test extends mxu_att_tb_test;
 
     env.wait_quiet();
     require(aborted_reports() > 0, "no command was aborted");
-    require(aborted_reports() == env.sb.status_count[STATUS_ABORTED],
-            $sformatf("%0d ABORTED reports, %0d expected", env.sb.status_count[STATUS_ABORTED],
+    require(aborted_reports() == env.sb.status_count[DONE_ABORTED],
+            $sformatf("%0d ABORTED reports, %0d expected", env.sb.status_count[DONE_ABORTED],
                       aborted_reports()));
     require(next.accept_cycle == env.abort_ready_cycle,
             $sformatf("command offered through the abort taken in cycle %0d, o_cmd_ready rose in cycle %0d",
@@ -341,7 +341,7 @@ class faults_edge_test extends mxu_att_tb_test;
   endfunction
 
   task body();
-    stream_e streams[5] = '{STREAM_DESC, STREAM_Q, STREAM_BT, STREAM_K, STREAM_V};
+    request_stream_e streams[5] = '{READ_DESC, READ_Q, READ_BT, READ_K, READ_V};
     mxu_att_tb_cmd cmds[$];
     addr_t rows[$];
     cause_t causes[$];
@@ -360,12 +360,7 @@ class faults_edge_test extends mxu_att_tb_test;
     end
     env.wait_quiet();
     foreach (cmds[n]) begin
-      att_done_t want = '0;
-      want.id     = cmds[n].id;
-      want.status = STATUS_FAULT;
-      want.cause  = causes[n];
-      want.stream = streams[n];
-      want.addr   = rows[n];
+      att_done_t want = done_report(cmds[n].id, DONE_FAULT, causes[n], streams[n], '0, rows[n]);
       require(cmds[n].seen == want, $sformatf("%s %s row fault: expected %s, seen %s",
                                               last ? "last" : "first", STREAM_NAME[streams[n]],
                                               show_done(want), show_done(cmds[n].seen)));
@@ -390,7 +385,7 @@ class faults_multi_test extends mxu_att_tb_test;
     early = env.push(stim(6, 1'b1, 0, 3, 60));
     env.lsu.add_fault(token_row(early, 1'b0, 8, 1), 4'd2, 1'b1);
     env.lsu.add_fault(token_row(early, 1'b1, 5), 4'd4, 1'b1);
-    env.lsu.add_fault(edge_row(early, STREAM_Q, 1'b1), 4'd7, 1'b1);
+    env.lsu.add_fault(edge_row(early, READ_Q, 1'b1), 4'd7, 1'b1);
     void'(env.push(rand_stim(2)));
 
     // V of block 0 and K of block 1: K of block 1 goes out ahead of V of block 0
@@ -400,13 +395,13 @@ class faults_multi_test extends mxu_att_tb_test;
     void'(env.push(rand_stim(2)));
 
     env.wait_quiet();
-    require(early.seen.status == STATUS_FAULT && early.seen.stream == STREAM_Q && early.seen.cause == 4'd7,
+    require(early.seen.status == DONE_FAULT && early.seen.stream == READ_Q && early.seen.cause == 4'd7,
             $sformatf("Q, K and V faults reported as %s", show_done(early.seen)));
-    require(ahead.seen.status == STATUS_FAULT && ahead.seen.stream == STREAM_K &&
+    require(ahead.seen.status == DONE_FAULT && ahead.seen.stream == READ_K &&
             ahead.seen.addr == token_row(ahead, 1'b0, 16),
             $sformatf("faults of V block 0 and K block 1 reported as %s", show_done(ahead.seen)));
     foreach (env.pushed[n]) begin
-      require(env.pushed[n].writes == 0 || env.pushed[n].seen.status == STATUS_OK, "O written after a read fault");
+      require(env.pushed[n].writes == 0 || env.pushed[n].seen.status == DONE_OK, "O written after a read fault");
     end
     require_ok(env.pushed[1]);
     require_ok(env.pushed[3]);
@@ -433,7 +428,7 @@ class faults_write_test extends mxu_att_tb_test;
     end
     env.wait_quiet();
     for (int n = 0; n < 2; n++) begin
-      require(c[n].seen.status == STATUS_FAULT && c[n].seen.stream == STREAM_O &&
+      require(c[n].seen.status == DONE_FAULT && c[n].seen.stream == WRITE_O &&
               c[n].seen.addr == c[n].o_row_addr(first[n]) && c[n].seen.cause == 4'd12,
               $sformatf("two O write faults reported as %s", show_done(c[n].seen)));
       require(c[n].o_seen.size() == c[n].o_row_count(),
@@ -462,21 +457,21 @@ class faults_prefetch_test extends mxu_att_tb_test;
     // its last V row, after the next command's first reads
     a[1] = env.push(stim(8, 1'b1, 2, 0, 320));
     b[1] = env.push(stim(8, 1'b1, 1, 0, 100));
-    env.lsu.add_fault(edge_row(a[1], STREAM_V, 1'b1), 4'd9, 1'b1);
+    env.lsu.add_fault(edge_row(a[1], READ_V, 1'b1), 4'd9, 1'b1);
 
     // the next command's own Q row while the first one streams
     a[2] = env.push(stim(8, 1'b1, 2, 0, 320));
     b[2] = env.push(stim(8, 1'b1, 0, 0, 48));
-    env.lsu.add_fault(edge_row(b[2], STREAM_Q, 1'b0), 4'd13, 1'b1);
+    env.lsu.add_fault(edge_row(b[2], READ_Q, 1'b0), 4'd13, 1'b1);
     void'(env.push(rand_stim(2)));
 
     env.wait_quiet();
-    require(a[0].seen.status == STATUS_FAULT && a[0].seen.stream == STREAM_K, "K fault not reported");
-    require(a[1].seen.status == STATUS_FAULT && a[1].seen.stream == STREAM_V, "V fault not reported");
+    require(a[0].seen.status == DONE_FAULT && a[0].seen.stream == READ_K, "K fault not reported");
+    require(a[1].seen.status == DONE_FAULT && a[1].seen.stream == READ_V, "V fault not reported");
     require(b[1].first_req_cycle >= 0 && b[1].first_req_cycle < a[1].fault_cycle,
             $sformatf("the next command's first request in cycle %0d, the fault in cycle %0d",
                       b[1].first_req_cycle, a[1].fault_cycle));
-    require(b[2].seen.status == STATUS_FAULT && b[2].seen.stream == STREAM_Q, "Q fault not reported");
+    require(b[2].seen.status == DONE_FAULT && b[2].seen.stream == READ_Q, "Q fault not reported");
     require_ok(b[0]);
     require_ok(b[1]);
     require_ok(a[2]);
@@ -547,7 +542,7 @@ class errors_bounds_test extends mxu_att_tb_test;
 
   // Breaks the descriptor or moves the command's address for one case
   function void mutate(mxu_att_tb_cmd c, string name);
-    att_desc_t d = c.desc;
+    descriptor_t d = c.desc;
     case (name)
       "desc_addr1": c.desc_addr += 1;
       "desc_addr32": c.desc_addr += 32;
@@ -683,10 +678,10 @@ class errors_bounds_test extends mxu_att_tb_test;
     foreach (cases[n]) begin
       mxu_att_tb_cmd c = cmds[n];
       if (cases[n].cause == 0) begin
-        require(c.seen.status == STATUS_OK, $sformatf("%s: reported %s, OK expected", cases[n].name,
+        require(c.seen.status == DONE_OK, $sformatf("%s: reported %s, OK expected", cases[n].name,
                                                      show_done(c.seen)));
       end else begin
-        require(c.seen.status == STATUS_ERROR && int'(c.seen.cause) == cases[n].cause &&
+        require(c.seen.status == DONE_ERROR && int'(c.seen.cause) == cases[n].cause &&
                 c.seen.addr == c.desc_addr,
                 $sformatf("%s: reported %s, ERROR cause %0d expected", cases[n].name,
                           show_done(c.seen), cases[n].cause));
@@ -696,13 +691,13 @@ class errors_bounds_test extends mxu_att_tb_test;
       end
     end
     require_ok(running);
-    require(behind.seen.status == STATUS_ERROR && behind.seen.cause == CAUSE_G && behind.reads == 1,
+    require(behind.seen.status == DONE_ERROR && behind.seen.cause == ERROR_G && behind.reads == 1,
             $sformatf("erroneous command behind a long one: %s after %0d reads", show_done(behind.seen),
                       behind.reads));
     require(behind.first_req_cycle >= 0 && behind.first_req_cycle < running.report_cycle,
             $sformatf("the erroneous command's descriptor read in cycle %0d, the one ahead reported in cycle %0d",
                       behind.first_req_cycle, running.report_cycle));
-    require(env.sb.status_count[STATUS_ERROR] == errors,
-            $sformatf("%0d ERROR reports, %0d expected", env.sb.status_count[STATUS_ERROR], errors));
+    require(env.sb.status_count[DONE_ERROR] == errors,
+            $sformatf("%0d ERROR reports, %0d expected", env.sb.status_count[DONE_ERROR], errors));
   endtask
 endclass

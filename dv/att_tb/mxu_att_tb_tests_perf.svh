@@ -38,7 +38,7 @@ class stream_test extends mxu_att_tb_target_test;
     env.wait_quiet(60000);
     require_ok(c);
     require(c.kv_reads == 2 * 4096 * (d128 ? 2 : 1), $sformatf("%0d K and V reads", c.kv_reads));
-    target(name, kv_rate(c, c, c.kv_reads), 60.0, 1'b0, "B/cycle");
+    target(name, kv_rate(c, c, c.kv_reads), STREAM_RATE_MIN, 1'b0, "B/cycle");
   endtask
 endclass
 
@@ -58,7 +58,7 @@ class back_to_back_16_test extends mxu_att_tb_target_test;
       require_ok(cmds[n]);
       kv_reads += cmds[n].kv_reads;
     end
-    target(name, kv_rate(cmds[0], cmds[$], kv_reads), 56.0, 1'b0, "B/cycle");
+    target(name, kv_rate(cmds[0], cmds[$], kv_reads), BACK_TO_BACK_RATE_MIN, 1'b0, "B/cycle");
   endtask
 endclass
 
@@ -78,7 +78,7 @@ class latency_one_block_test extends mxu_att_tb_target_test;
     env.wait_quiet();
     require_ok(c128);
     require_ok(c64);
-    target(name, latency(c128), 400.0, 1'b1, "cycles");
+    target(name, latency(c128), LATENCY_ONE_BLOCK_MAX, 1'b1, "cycles");
     $display("FIGURE %s_d64 %0d", name, latency(c64));
   endtask
 endclass
@@ -120,8 +120,8 @@ class data_independence_test extends mxu_att_tb_target_test;
               $sformatf("%s took %0d cycles, %s %0d", variants[n], latency(cmds[n]), variants[0],
                         latency(cmds[0])));
     end
-    require(cmds[2].exp_flags[FLAG_INVALID], "the NaN variant expects no invalid flag");
-    require(!cmds[3].exp_flags[FLAG_INVALID], "NaN in masked tokens reached the expected flags");
+    require(cmds[2].exp_flags[INVALID_BIT], "the NaN variant expects no invalid flag");
+    require(!cmds[3].exp_flags[INVALID_BIT], "NaN in masked tokens reached the expected flags");
     $display("FIGURE %s %0d", name, latency(cmds[0]));
   endtask
 endclass

@@ -43,7 +43,7 @@ class protocol_test extends mxu_att_tb_test;
         for (int older_blocks = 1; older_blocks <= 2; older_blocks++) begin
           for (int fault = 0; fault < 2; fault++) begin
             a = env.push(stim(8, 1'b1, 0, 0, 16 * older_blocks));
-            if (fault) env.lsu.add_fault(edge_row(a, STREAM_Q, 1'b0), 4'd2, 1'b1);
+            if (fault) env.lsu.add_fault(edge_row(a, READ_Q, 1'b0), 4'd2, 1'b1);
             st = stim(8, 1'b1, 0, 0, 16 * (3 - older_blocks));
             st.fence = 1'b1;
             b = env.push(st);
@@ -52,7 +52,7 @@ class protocol_test extends mxu_att_tb_test;
                     $sformatf("older command of %0d blocks%s: reports in cycles %0d and %0d",
                               older_blocks, fault ? " with a Q fault" : "", a.report_cycle,
                               b.report_cycle));
-            require(a.seen.status == (fault ? STATUS_FAULT : STATUS_OK), $sformatf("older command reported %s",
+            require(a.seen.status == (fault ? DONE_FAULT : DONE_OK), $sformatf("older command reported %s",
                                                                                   show_done(a.seen)));
             require_ok(b);
           end
@@ -94,15 +94,15 @@ class protocol_test extends mxu_att_tb_test;
       "att_two_faults_younger_first": begin
         env.cfg.random_latency(4, 8, 100);
         a = env.push(stim(8, 1'b1, 0, 0, 32));
-        row = edge_row(a, STREAM_Q, 1'b0);
+        row = edge_row(a, READ_Q, 1'b0);
         env.lsu.add_fault(row, 4'd3, 1'b1);
         env.lsu.hold_row(row, 80);
-        env.lsu.add_fault(edge_row(a, STREAM_K, 1'b0), 4'd9, 1'b1);
+        env.lsu.add_fault(edge_row(a, READ_K, 1'b0), 4'd9, 1'b1);
         b = env.push(rand_stim(2));
         env.wait_quiet();
-        require(a.first_fault_stream == STREAM_K, $sformatf("the first faulted response was of stream %s, K expected",
+        require(a.first_fault_stream == READ_K, $sformatf("the first faulted response was of stream %s, K expected",
                                                             STREAM_NAME[a.first_fault_stream]));
-        require(a.seen.status == STATUS_FAULT && a.seen.stream == STREAM_Q && a.seen.addr == row &&
+        require(a.seen.status == DONE_FAULT && a.seen.stream == READ_Q && a.seen.addr == row &&
                 a.seen.cause == 4'd3, $sformatf("reported %s, the Q row fault expected", show_done(a.seen)));
         require_ok(b);
       end
@@ -116,7 +116,7 @@ class protocol_test extends mxu_att_tb_test;
         env.abort();
         next = env.push(rand_stim(2));
         env.wait_quiet();
-        require(a.seen.status == STATUS_ABORTED && a.report_cycle > a.last_rsp_cycle,
+        require(a.seen.status == DONE_ABORTED && a.report_cycle > a.last_rsp_cycle,
                 $sformatf("%s reported in cycle %0d, its descriptor answered in cycle %0d",
                           show_done(a.seen), a.report_cycle, a.last_rsp_cycle));
         require(next.accept_cycle == env.abort_ready_cycle, "command not taken when o_cmd_ready rose");
@@ -132,7 +132,7 @@ class protocol_test extends mxu_att_tb_test;
         env.lsu.hold_row(row, 100);
         b = env.push(rand_stim(2));
         env.wait_quiet();
-        require(a.seen.status == STATUS_FAULT && a.seen.stream == STREAM_O && a.seen.addr == row &&
+        require(a.seen.status == DONE_FAULT && a.seen.stream == WRITE_O && a.seen.addr == row &&
                 a.seen.cause == 4'd10, $sformatf("reported %s, the last O row expected", show_done(a.seen)));
         require(a.report_cycle > a.last_write_rsp_cycle, "reported before the last write answered");
         require(a.o_seen.size() == a.o_row_count(), "O rows missing");

@@ -100,6 +100,20 @@ function automatic addr_t rand_addr64();
   return {$urandom, $urandom};
 endfunction
 
+// A done report with the codes of the interface, in the port's type
+function automatic att_done_t done_report(id_t id, done_status_e status, cause_t cause = '0,
+                                          request_stream_e stream = READ_DESC,
+                                          flags_t flags = '0, addr_t addr = '0);
+  att_done_t r;
+  r.id     = id;
+  r.status = status_e'(status);
+  r.cause  = cause;
+  r.stream = stream_e'(stream);
+  r.flags  = flags;
+  r.addr   = addr;
+  return r;
+endfunction
+
 function automatic int ceil_log2(longint unsigned v);
   int n = 0;
   while ((64'd1 << n) < v) n++;

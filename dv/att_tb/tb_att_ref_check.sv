@@ -1,5 +1,5 @@
 module tb_att_ref_check;
-  import mxu_att_pkg::*;
+  import mxu_att_spec_pkg::*;
   import mxu_att_ref_pkg::*;
 
   localparam int MAX_REPORTS = 20;
@@ -40,16 +40,16 @@ module tb_att_ref_check;
 
     model.run(command_addr);
     cases++;
-    if (model.status != status_e'(expect_status) || model.cause != cause_e'(expect_cause) ||
-        model.flags != expect_flags)
+    if (model.status != done_status_e'(expect_status) ||
+        model.cause != error_cause_e'(expect_cause) || model.flags != expect_flags)
       fail($sformatf("report %0d %0d %03b, expected %0d %0d %03b", model.status, model.cause,
                      model.flags, expect_status, expect_cause, expect_flags));
 
     // row state
-    if (model.status == STATUS_OK && expect_lines.size() != int'(model.desc.cfg.g))
+    if (model.status == DONE_OK && expect_lines.size() != int'(model.desc.cfg.g))
       fail($sformatf("%0d row lines for G = %0d", expect_lines.size(), model.desc.cfg.g));
     foreach (expect_lines[g]) begin
-      if (g >= G_MAX) break;
+      if (g >= LARGEST_G) break;
       if (model.range_row[g] != expect_lines[g].range_row) begin
         fail($sformatf("row %0d range %0b, expected %0b", g, model.range_row[g],
                        expect_lines[g].range_row));

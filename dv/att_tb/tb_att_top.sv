@@ -3,7 +3,12 @@ interface mxu_att_tb_if (
 );
   import mxu_pkg::mem_req_t;
   import mxu_pkg::mem_rsp_t;
-  import mxu_att_pkg::*;
+  import mxu_att_pkg::att_cmd_t;
+  import mxu_att_pkg::att_done_t;
+  import mxu_att_pkg::REG_ADDR_W;
+  import mxu_att_pkg::REG_W;
+  import mxu_att_spec_pkg::DONE_ERROR;
+  import mxu_att_spec_pkg::DONE_FAULT;
 
   logic                  rst_n;
   logic                  scan_en = 1'b0;
@@ -101,10 +106,10 @@ interface mxu_att_tb_if (
       mem_req_valid && mem_req_ready && mem_rsp_valid);
 
   c_done_fault :
-  cover property (@(posedge clk) disable iff (!rst_n) done_valid && done.status == STATUS_FAULT);
+  cover property (@(posedge clk) disable iff (!rst_n) done_valid && done.status == DONE_FAULT);
 
   c_done_error :
-  cover property (@(posedge clk) disable iff (!rst_n) done_valid && done.status == STATUS_ERROR);
+  cover property (@(posedge clk) disable iff (!rst_n) done_valid && done.status == DONE_ERROR);
 
   c_abort_busy :
   cover property (@(posedge clk) disable iff (!rst_n) abort && !idle);
@@ -114,7 +119,6 @@ endinterface
 
 // TESTBENCH TOP
 module tb_att_top;
-  import mxu_att_pkg::*;
   import mxu_att_tb_pkg::*;
 
   logic clk = 1'b0;

@@ -1,4 +1,3 @@
-rtl/mxu_pkg.sv
-rtl/mxu_att_pkg.sv
+dv/att_tb/mxu_att_spec_pkg.sv
 dv/att_tb/mxu_att_ref_model.sv
 dv/att_tb/tb_att_ref_check.sv
