@@ -1,6 +1,7 @@
 // Unit testbench of the command unit against a reference of the command and report rules.
 module tb_att_cmd;
   import mxu_att_pkg::*;
+  import mxu_att_spec_pkg::*;
 
   localparam longint WATCHDOG_CYCLES = 400000;
   localparam int STALL_LIMIT = 3000;  // cycles without a report while commands wait
@@ -8,7 +9,6 @@ module tb_att_cmd;
   localparam int N_CAUSES = 13;
   localparam int N_STATUS = 4;
   localparam int N_GOOD = 19;  // passing values at a rule boundary
-  localparam int QUEUE_DEPTH = 4;
   localparam int RANDOM_SEGMENTS = 8;
   localparam int SEGMENT_CMDS = 1000;
 
@@ -489,12 +489,12 @@ module tb_att_cmd;
     r.id = h.id;
     if (h.cause == 1) begin
       due      = h.take_cycle < cycle && !bank_busy[b];
-      r.status = STATUS_ERROR;
+      r.status = status_e'(DONE_ERROR);
       r.cause  = 4'd1;
       r.addr   = h.desc_addr;
     end else if (h.desc_fault) begin
       due      = h.rsp_cycle != NEVER && h.rsp_cycle < cycle && !bank_busy[b] && fault[b].valid;
-      r.status = STATUS_FAULT;
+      r.status = status_e'(DONE_FAULT);
       r.cause  = fault[b].cause;
       r.stream = fault[b].stream;
       r.addr   = fault[b].addr;
@@ -503,18 +503,18 @@ module tb_att_cmd;
       end
     end else if (h.cause != 0) begin
       due      = h.rsp_cycle != NEVER && h.rsp_cycle + 2 <= cycle && !bank_busy[b];
-      r.status = STATUS_ERROR;
+      r.status = status_e'(DONE_ERROR);
       r.cause  = 4'(h.cause);
       r.addr   = h.desc_addr;
     end else begin
       due = h.launch_cycle != NEVER && h.out_done_cycle != NEVER && !bank_busy[b];
       if (fault[b].valid) begin
-        r.status = STATUS_FAULT;
+        r.status = status_e'(DONE_FAULT);
         r.cause  = fault[b].cause;
         r.stream = fault[b].stream;
         r.addr   = fault[b].addr;
       end else begin
-        r.status = STATUS_OK;
+        r.status = status_e'(DONE_OK);
         r.flags  = done_flags[next_report];
       end
     end
@@ -536,7 +536,7 @@ module tb_att_cmd;
     if (in_abort && cycle > abort_cycle + 1) begin
       want        = '0;
       want.id     = h.id;
-      want.status = STATUS_ABORTED;
+      want.status = status_e'(DONE_ABORTED);
       if (flush_cycle == NEVER || cycle < flush_cycle + 2) begin
         fail("aborted report before the flush");
       end
@@ -571,8 +571,8 @@ module tb_att_cmd;
            ));
     end
     status_seen[done.status]++;
-    if (done.status == STATUS_ERROR) cause_seen[h.cause]++;
-    if (h.good >= 0 && done.status != STATUS_ERROR && done.status != STATUS_ABORTED) begin
+    if (done.status == DONE_ERROR) cause_seen[h.cause]++;
+    if (h.good >= 0 && done.status != DONE_ERROR && done.status != DONE_ABORTED) begin
       good_seen[h.good]++;
     end
     reports_checked++;

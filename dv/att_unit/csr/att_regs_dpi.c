@@ -1,4 +1,4 @@
-/* Register header values for the comparison with the engine package. */
+/* Register header values for the comparison with the figures of the interface. */
 #include <string.h>
 #include "../../../include/mxu_att_regs.h"
 

@@ -1,6 +1,7 @@
 // Unit testbench of the engine registers against a register model and the C register header.
 module tb_att_csr;
   import mxu_att_pkg::*;
+  import mxu_att_spec_pkg::*;
 
   import "DPI-C" function int mxu_att_header_value(
     input string name,
@@ -15,17 +16,17 @@ module tb_att_csr;
   localparam int N_STATUS = 4;
   localparam int N_REGS = 11;
   localparam logic [REG_ADDR_W-1:0] REG_ADDRS[N_REGS] = '{
-      REG_ID,
-      REG_CAPS,
-      REG_CTRL,
-      REG_STATUS,
-      REG_BUSY_CYCLES,
-      REG_KV_BYTES_LO,
-      REG_KV_BYTES_HI,
-      REG_CMD_OK,
-      REG_CMD_ERROR,
-      REG_CMD_FAULT,
-      REG_CMD_ABORTED
+      ID_OFFSET,
+      CAPS_OFFSET,
+      CTRL_OFFSET,
+      STATUS_OFFSET,
+      BUSY_CYCLES_OFFSET,
+      KV_BYTES_LO_OFFSET,
+      KV_BYTES_HI_OFFSET,
+      CMD_OK_OFFSET,
+      CMD_ERROR_OFFSET,
+      CMD_FAULT_OFFSET,
+      CMD_ABORTED_OFFSET
   };
 
   // CLOCK AND DUT PORTS
@@ -96,7 +97,7 @@ module tb_att_csr;
     if (errors <= 20) $display("error at cycle %0d: %s", cycle, what);
   endfunction
 
-  // HEADER AGAINST PACKAGE
+  // HEADER AGAINST THE INTERFACE
   function automatic int unsigned header(string name);
     int unsigned value;
     compared[name] = 1'b1;
@@ -111,7 +112,7 @@ module tb_att_csr;
     int unsigned got;
     got = header(name);
     checked++;
-    if (64'(got) != want) fail($sformatf("%s header 0x%08x, package 0x%08x", name, got, want));
+    if (64'(got) != want) fail($sformatf("%s header 0x%08x, interface 0x%08x", name, got, want));
   endfunction
 
   function automatic int unsigned lowest_bit(longint unsigned mask);
@@ -121,45 +122,45 @@ module tb_att_csr;
     return 0;
   endfunction
 
-  function automatic int unsigned desc_offset(att_desc_t field_ones);
-    for (int i = 0; i < $bits(att_desc_t); i++) begin
+  function automatic int unsigned desc_offset(descriptor_t field_ones);
+    for (int i = 0; i < $bits(descriptor_t); i++) begin
       if (field_ones[i]) return i / 8;
     end
     return 0;
   endfunction
 
-  // Package constants of every width are compared as header values.
+  // Figures of every width are compared as header values.
   /* verilator lint_off WIDTHEXPAND */
   task automatic check_header();
-    att_desc_t   d;
-    att_config_t c;
-    int unsigned caps;
+    descriptor_t        d;
+    descriptor_config_t c;
+    int unsigned        caps;
 
-    expect_header("REG_ID", REG_ID);
-    expect_header("REG_CAPS", REG_CAPS);
-    expect_header("REG_CTRL", REG_CTRL);
-    expect_header("REG_STATUS", REG_STATUS);
-    expect_header("REG_BUSY_CYCLES", REG_BUSY_CYCLES);
-    expect_header("REG_KV_BYTES_LO", REG_KV_BYTES_LO);
-    expect_header("REG_KV_BYTES_HI", REG_KV_BYTES_HI);
-    expect_header("REG_CMD_OK", REG_CMD_OK);
-    expect_header("REG_CMD_ERROR", REG_CMD_ERROR);
-    expect_header("REG_CMD_FAULT", REG_CMD_FAULT);
-    expect_header("REG_CMD_ABORTED", REG_CMD_ABORTED);
+    expect_header("REG_ID", ID_OFFSET);
+    expect_header("REG_CAPS", CAPS_OFFSET);
+    expect_header("REG_CTRL", CTRL_OFFSET);
+    expect_header("REG_STATUS", STATUS_OFFSET);
+    expect_header("REG_BUSY_CYCLES", BUSY_CYCLES_OFFSET);
+    expect_header("REG_KV_BYTES_LO", KV_BYTES_LO_OFFSET);
+    expect_header("REG_KV_BYTES_HI", KV_BYTES_HI_OFFSET);
+    expect_header("REG_CMD_OK", CMD_OK_OFFSET);
+    expect_header("REG_CMD_ERROR", CMD_ERROR_OFFSET);
+    expect_header("REG_CMD_FAULT", CMD_FAULT_OFFSET);
+    expect_header("REG_CMD_ABORTED", CMD_ABORTED_OFFSET);
 
     // ID
-    expect_header("ID_VERSION", ATT_VERSION);
-    expect_header("ID_TAG", ATT_ID_TAG);
-    expect_header("ID_RESET", ID_VALUE);
+    expect_header("ID_VERSION", ID_VERSION);
+    expect_header("ID_TAG", ID_TAG);
+    expect_header("ID_RESET", ID_RESET);
     expect_header("ID_VERSION_MASK", 32'h0000_00FF);
     expect_header("ID_VERSION_SHIFT", 0);
     expect_header("ID_TAG_MASK", 32'hFFFF_0000);
     expect_header("ID_TAG_SHIFT", 16);
-    if (((ID_VALUE & header("ID_TAG_MASK")) >> header("ID_TAG_SHIFT")) != 32'(ATT_ID_TAG))
+    if (((ID_RESET & header("ID_TAG_MASK")) >> header("ID_TAG_SHIFT")) != 32'(ID_TAG))
       fail("ID tag field");
 
-    // CAPS, each field read back from the package value
-    caps = CAPS_VALUE;
+    // CAPS, each field read back from the reset value
+    caps = CAPS_RESET;
     expect_header("CAPS_RESET", caps);
     expect_header("CAPS_G_MAX_SHIFT", lowest_bit(header("CAPS_G_MAX_MASK")));
     expect_header("CAPS_PAGES_SHIFT", lowest_bit(header("CAPS_PAGES_MASK")));
@@ -167,8 +168,9 @@ module tb_att_csr;
     expect_header("CAPS_G_MAX_MASK", 32'h0000_000F);
     expect_header("CAPS_PAGES_MASK", 32'h0000_7C00);
     expect_header("CAPS_QUEUE_MASK", 32'h000F_0000);
-    if (((caps & header("CAPS_G_MAX_MASK")) >> header("CAPS_G_MAX_SHIFT")) != G_MAX) fail("CAPS G");
-    if (((caps & header("CAPS_QUEUE_MASK")) >> header("CAPS_QUEUE_SHIFT")) != CMD_QUEUE_DEPTH)
+    if (((caps & header("CAPS_G_MAX_MASK")) >> header("CAPS_G_MAX_SHIFT")) != LARGEST_G)
+      fail("CAPS G");
+    if (((caps & header("CAPS_QUEUE_MASK")) >> header("CAPS_QUEUE_SHIFT")) != QUEUE_DEPTH)
       fail("CAPS queue depth");
     if ((caps & header("CAPS_PAGES_MASK")) != header("CAPS_PAGES_MASK")) fail("CAPS page sizes");
     expect_header("CAPS_D64", 32'h0000_0010);
@@ -199,46 +201,46 @@ module tb_att_csr;
       fail("CAPS fields overlap or leave gaps");
 
     // CTRL, STATUS, COUNTERS
-    expect_header("CTRL_GATE_EN", 32'd1 << CTRL_GATE_EN_BIT);
+    expect_header("CTRL_GATE_EN", 32'd1 << GATE_EN_BIT);
     expect_header("CTRL_RESET", 0);
-    expect_header("STATUS_BUSY", 32'd1 << STATUS_BUSY_BIT);
-    expect_header("STATUS_ABORTING", 32'd1 << STATUS_ABORTING_BIT);
-    expect_header("STATUS_QUEUE_SHIFT", STATUS_QUEUE_LSB);
-    expect_header("STATUS_QUEUE_MASK", 32'd7 << STATUS_QUEUE_LSB);
+    expect_header("STATUS_BUSY", 32'd1 << BUSY_BIT);
+    expect_header("STATUS_ABORTING", 32'd1 << ABORTING_BIT);
+    expect_header("STATUS_QUEUE_SHIFT", QUEUE_COUNT_LSB);
+    expect_header("STATUS_QUEUE_MASK", 32'd7 << QUEUE_COUNT_LSB);
     expect_header("STATUS_RESET", 0);
     expect_header("COUNTER_RESET", 0);
-    expect_header("KV_BYTES_PER_ROW", mxu_pkg::ROW_BYTES);
+    expect_header("KV_BYTES_PER_ROW", ROW_BYTES);
 
     // REPORT CODES
-    expect_header("STATUS_OK", STATUS_OK);
-    expect_header("STATUS_ERROR", STATUS_ERROR);
-    expect_header("STATUS_FAULT", STATUS_FAULT);
-    expect_header("STATUS_ABORTED", STATUS_ABORTED);
-    expect_header("CAUSE_NONE", CAUSE_NONE);
-    expect_header("CAUSE_DESC_ALIGN", CAUSE_DESC_ALIGN);
-    expect_header("CAUSE_G", CAUSE_G);
-    expect_header("CAUSE_D", CAUSE_D);
-    expect_header("CAUSE_FORMAT", CAUSE_FORMAT);
-    expect_header("CAUSE_PAGE", CAUSE_PAGE);
-    expect_header("CAUSE_SHIFT", CAUSE_SHIFT);
-    expect_header("CAUSE_RANGE", CAUSE_RANGE);
-    expect_header("CAUSE_ALIGN", CAUSE_ALIGN);
-    expect_header("CAUSE_STRIDE", CAUSE_STRIDE);
-    expect_header("CAUSE_RESERVED", CAUSE_RESERVED);
-    expect_header("CAUSE_SCORE_SCALE", CAUSE_SCORE_SCALE);
-    expect_header("CAUSE_OUT_SCALE", CAUSE_OUT_SCALE);
-    expect_header("STREAM_DESC", STREAM_DESC);
-    expect_header("STREAM_Q", STREAM_Q);
-    expect_header("STREAM_BT", STREAM_BT);
-    expect_header("STREAM_K", STREAM_K);
-    expect_header("STREAM_V", STREAM_V);
-    expect_header("STREAM_O", STREAM_O);
-    expect_header("FLAG_INVALID", 32'd1 << FLAG_INVALID);
-    expect_header("FLAG_RANGE", 32'd1 << FLAG_RANGE);
-    expect_header("FLAG_OVERFLOW", 32'd1 << FLAG_OVERFLOW);
+    expect_header("STATUS_OK", DONE_OK);
+    expect_header("STATUS_ERROR", DONE_ERROR);
+    expect_header("STATUS_FAULT", DONE_FAULT);
+    expect_header("STATUS_ABORTED", DONE_ABORTED);
+    expect_header("CAUSE_NONE", ERROR_NONE);
+    expect_header("CAUSE_DESC_ALIGN", ERROR_DESC_ALIGN);
+    expect_header("CAUSE_G", ERROR_G);
+    expect_header("CAUSE_D", ERROR_D);
+    expect_header("CAUSE_FORMAT", ERROR_FORMAT);
+    expect_header("CAUSE_PAGE", ERROR_PAGE);
+    expect_header("CAUSE_SHIFT", ERROR_SHIFT);
+    expect_header("CAUSE_RANGE", ERROR_RANGE);
+    expect_header("CAUSE_ALIGN", ERROR_ALIGN);
+    expect_header("CAUSE_STRIDE", ERROR_STRIDE);
+    expect_header("CAUSE_RESERVED", ERROR_RESERVED);
+    expect_header("CAUSE_SCORE_SCALE", ERROR_SCORE_SCALE);
+    expect_header("CAUSE_OUT_SCALE", ERROR_OUT_SCALE);
+    expect_header("STREAM_DESC", READ_DESC);
+    expect_header("STREAM_Q", READ_Q);
+    expect_header("STREAM_BT", READ_BT);
+    expect_header("STREAM_K", READ_K);
+    expect_header("STREAM_V", READ_V);
+    expect_header("STREAM_O", WRITE_O);
+    expect_header("FLAG_INVALID", 32'd1 << INVALID_BIT);
+    expect_header("FLAG_RANGE", 32'd1 << RANGE_BIT);
+    expect_header("FLAG_OVERFLOW", 32'd1 << OVERFLOW_BIT);
 
     // DESCRIPTOR LAYOUT
-    expect_header("DESC_BYTES", $bits(att_desc_t) / 8);
+    expect_header("DESC_BYTES", $bits(descriptor_t) / 8);
     d = '0;
     d.q_addr = '1;
     expect_header("DESC_Q_ADDR", desc_offset(d));
@@ -311,13 +313,13 @@ module tb_att_csr;
     c = '0;
     c.reserved = '1;
     expect_header("CFG_RESERVED_MASK", 32'(c));
-    expect_header("G_MAX", G_MAX);
-    expect_header("D_64", D_CODE_64);
-    expect_header("D_128", D_CODE_128);
-    expect_header("FMT_E4M3", FP8_E4M3);
-    expect_header("FMT_E5M2", FP8_E5M2);
-    expect_header("PAGE_CODE_MAX", PAGE_CODE_MAX);
-    expect_header("PAGE_SHIFT_MIN", PAGE_SHIFT_MIN);
+    expect_header("G_MAX", LARGEST_G);
+    expect_header("D_64", D64_CODE);
+    expect_header("D_128", D128_CODE);
+    expect_header("FMT_E4M3", E4M3_CODE);
+    expect_header("FMT_E5M2", E5M2_CODE);
+    expect_header("PAGE_CODE_MAX", LARGEST_PAGE_CODE);
+    expect_header("PAGE_SHIFT_MIN", SMALLEST_PAGE_SHIFT);
 
     if (compared.num() != mxu_att_header_count()) begin
       fail($sformatf("%0d header entries, %0d compared", mxu_att_header_count(), compared.num()));
@@ -330,18 +332,21 @@ module tb_att_csr;
     int unsigned value;
     value = 0;
     case (word)
-      REG_ID:          value = {ATT_ID_TAG, 8'h00, ATT_VERSION};
-      REG_CAPS:        value = 32'h0004_7FF8;
-      REG_CTRL:        value = 32'(model_gate_en);
-      REG_STATUS:      value = {27'd0, queue_count, aborting, !idle};
-      REG_BUSY_CYCLES: value = model_busy;
-      REG_KV_BYTES_LO: value = model_kv_bytes[31:0];
-      REG_KV_BYTES_HI: value = model_kv_bytes[63:32];
-      REG_CMD_OK:      value = model_cmd[0];
-      REG_CMD_ERROR:   value = model_cmd[1];
-      REG_CMD_FAULT:   value = model_cmd[2];
-      REG_CMD_ABORTED: value = model_cmd[3];
-      default:         value = 0;
+      ID_OFFSET:          value = ID_RESET;
+      CAPS_OFFSET:        value = CAPS_RESET;
+      CTRL_OFFSET:        value = 32'(model_gate_en) << GATE_EN_BIT;
+      STATUS_OFFSET: begin
+        value = (32'(queue_count) << QUEUE_COUNT_LSB) | (32'(aborting) << ABORTING_BIT) |
+            (32'(!idle) << BUSY_BIT);
+      end
+      BUSY_CYCLES_OFFSET: value = model_busy;
+      KV_BYTES_LO_OFFSET: value = model_kv_bytes[31:0];
+      KV_BYTES_HI_OFFSET: value = model_kv_bytes[63:32];
+      CMD_OK_OFFSET:      value = model_cmd[0];
+      CMD_ERROR_OFFSET:   value = model_cmd[1];
+      CMD_FAULT_OFFSET:   value = model_cmd[2];
+      CMD_ABORTED_OFFSET: value = model_cmd[3];
+      default:            value = 0;
     endcase
     return value;
   endfunction
@@ -389,15 +394,15 @@ module tb_att_csr;
       if (reg_valid && reg_write) begin
         cleared = 1;
         case (word)
-          REG_CTRL:        model_gate_en = reg_wdata[0];
-          REG_BUSY_CYCLES: model_busy = 0;
-          REG_KV_BYTES_LO: model_kv_bytes[31:0] = 0;
-          REG_KV_BYTES_HI: model_kv_bytes[63:32] = 0;
-          REG_CMD_OK:      model_cmd[0] = 0;
-          REG_CMD_ERROR:   model_cmd[1] = 0;
-          REG_CMD_FAULT:   model_cmd[2] = 0;
-          REG_CMD_ABORTED: model_cmd[3] = 0;
-          default:         cleared = 0;
+          CTRL_OFFSET:        model_gate_en = reg_wdata[GATE_EN_BIT];
+          BUSY_CYCLES_OFFSET: model_busy = 0;
+          KV_BYTES_LO_OFFSET: model_kv_bytes[31:0] = 0;
+          KV_BYTES_HI_OFFSET: model_kv_bytes[63:32] = 0;
+          CMD_OK_OFFSET:      model_cmd[0] = 0;
+          CMD_ERROR_OFFSET:   model_cmd[1] = 0;
+          CMD_FAULT_OFFSET:   model_cmd[2] = 0;
+          CMD_ABORTED_OFFSET: model_cmd[3] = 0;
+          default:            cleared = 0;
         endcase
       end
       if (cleared && (kv_issue || done_valid || !idle)) clears_with_event++;
@@ -477,20 +482,13 @@ module tb_att_csr;
     reg_write = 1'b0;
   endtask
 
-  task automatic expect_reset(string name, logic [REG_ADDR_W-1:0] addr);
+  task automatic expect_reset(logic [REG_ADDR_W-1:0] addr, logic [REG_W-1:0] want);
     logic [REG_W-1:0] value;
     read_reg(addr, value);
     checked++;
-    if (value != header(name)) begin
-      fail($sformatf(
-           "register 0x%02x reads 0x%08x after reset, header %s 0x%08x",
-           addr,
-           value,
-           name,
-           header(
-               name
-           )
-           ));
+    if (value != want) begin
+      fail($sformatf("register 0x%02x reads 0x%08x after reset, the interface gives 0x%08x", addr,
+                     value, want));
     end
   endtask
 
@@ -510,17 +508,17 @@ module tb_att_csr;
 
     // Reset values
     repeat (4) @(posedge clk);
-    expect_reset("ID_RESET", REG_ID);
-    expect_reset("CAPS_RESET", REG_CAPS);
-    expect_reset("CTRL_RESET", REG_CTRL);
-    expect_reset("STATUS_RESET", REG_STATUS);
-    expect_reset("COUNTER_RESET", REG_BUSY_CYCLES);
-    expect_reset("COUNTER_RESET", REG_KV_BYTES_LO);
-    expect_reset("COUNTER_RESET", REG_KV_BYTES_HI);
-    expect_reset("COUNTER_RESET", REG_CMD_OK);
-    expect_reset("COUNTER_RESET", REG_CMD_ERROR);
-    expect_reset("COUNTER_RESET", REG_CMD_FAULT);
-    expect_reset("COUNTER_RESET", REG_CMD_ABORTED);
+    expect_reset(ID_OFFSET, ID_RESET);
+    expect_reset(CAPS_OFFSET, CAPS_RESET);
+    expect_reset(CTRL_OFFSET, '0);
+    expect_reset(STATUS_OFFSET, '0);
+    expect_reset(BUSY_CYCLES_OFFSET, '0);
+    expect_reset(KV_BYTES_LO_OFFSET, '0);
+    expect_reset(KV_BYTES_HI_OFFSET, '0);
+    expect_reset(CMD_OK_OFFSET, '0);
+    expect_reset(CMD_ERROR_OFFSET, '0);
+    expect_reset(CMD_FAULT_OFFSET, '0);
+    expect_reset(CMD_ABORTED_OFFSET, '0);
 
     // Random requests and events against the model
     random_traffic = 1;
@@ -556,20 +554,20 @@ module tb_att_csr;
     idle     <= 1'b1;
     @(posedge clk);
     if (model_kv_bytes[63:32] == 0) fail("KV byte count never carried");
-    read_reg(REG_KV_BYTES_HI, hi_value);
-    read_reg(REG_KV_BYTES_LO, lo_value);
+    read_reg(KV_BYTES_HI_OFFSET, hi_value);
+    read_reg(KV_BYTES_LO_OFFSET, lo_value);
     if ({hi_value, lo_value} != model_kv_bytes) fail("KV byte count after the carry");
 
     // Each half clears alone
-    write_reg(REG_KV_BYTES_LO);
-    read_reg(REG_KV_BYTES_HI, hi_value);
+    write_reg(KV_BYTES_LO_OFFSET);
+    read_reg(KV_BYTES_HI_OFFSET, hi_value);
     if (hi_value != 1) fail("KV_BYTES_HI changed by a write of KV_BYTES_LO");
     @(negedge clk);
     kv_issue = 1'b1;
     @(negedge clk);
     kv_issue = 1'b0;
-    write_reg(REG_KV_BYTES_HI);
-    read_reg(REG_KV_BYTES_LO, lo_value);
+    write_reg(KV_BYTES_HI_OFFSET);
+    read_reg(KV_BYTES_LO_OFFSET, lo_value);
     if (lo_value != 64) fail("KV_BYTES_LO changed by a write of KV_BYTES_HI");
     random_traffic = 0;
     repeat (4) @(posedge clk);

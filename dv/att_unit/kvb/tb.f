@@ -1,5 +1,6 @@
 rtl/mxu_pkg.sv
 rtl/mxu_att_pkg.sv
+dv/att_tb/mxu_att_spec_pkg.sv
 rtl/mxu_ram_1r1w.sv
 rtl/mxu_trf_rot.sv
 rtl/mxu_att_kvb_buf.sv

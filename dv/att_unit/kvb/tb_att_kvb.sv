@@ -1,6 +1,7 @@
 // Unit testbench of the K and V block buffers against a model of rows, heads and half-slots.
 module tb_att_kvb;
   import mxu_att_pkg::*;
+  import mxu_att_spec_pkg::*;
   import mxu_pkg::row_data_t;
 
   // Buffer numbers and records are passed whole and read in part.
@@ -79,10 +80,10 @@ module tb_att_kvb;
   // MODEL
   blk_rec_t  blocks     [N_BUFS]                                     [           $];
   row_rec_t  issued_q   [     $];  // requested rows not yet answered
-  bit        busy       [N_BUFS]                                     [N_HALF_SLOTS];
+  bit        busy       [N_BUFS]                                     [HALF_SLOTS];
   int        ring       [N_BUFS];
-  row_data_t rows       [N_BUFS]                                     [N_HALF_SLOTS] [BLOCK_TOKENS];
-  bit        written    [N_BUFS]                                     [N_HALF_SLOTS] [BLOCK_TOKENS];
+  row_data_t rows       [N_BUFS]                                     [HALF_SLOTS] [BLOCK_TOKENS];
+  bit        written    [N_BUFS]                                     [HALF_SLOTS] [BLOCK_TOKENS];
   rd_rec_t   last_rd    [N_BUFS];
   int        cycle;
   int        alloc_pct;
@@ -113,7 +114,7 @@ module tb_att_kvb;
   endfunction
 
   function automatic int second_half(input int slot);
-    return (slot + 1) % N_HALF_SLOTS;
+    return (slot + 1) % HALF_SLOTS;
   endfunction
 
   function automatic int rows_of(input att_blk_t blk);
@@ -132,7 +133,7 @@ module tb_att_kvb;
     free = b != 0 ? v_free : k_free;
     head = b != 0 ? v_head : k_head;
     data = b != 0 ? v_rd_data : k_rd_data;
-    for (int h = 0; h < N_HALF_SLOTS; h++) begin
+    for (int h = 0; h < HALF_SLOTS; h++) begin
       if (free[h] !== !busy[b][h])
         fail($sformatf("buffer %0d free %b at half-slot %0d", b, free, h));
     end
@@ -209,10 +210,10 @@ module tb_att_kvb;
     if (two) busy[b][second_half(r.start)] = 1'b1;
     for (int s = 0; s < 2; s++) begin
       if (s == 0 || two) begin
-        for (int j = 0; j < BLOCK_TOKENS; j++) written[b][(r.start+s)%N_HALF_SLOTS][j] = 1'b0;
+        for (int j = 0; j < BLOCK_TOKENS; j++) written[b][(r.start+s)%HALF_SLOTS][j] = 1'b0;
       end
     end
-    ring[b] = (ring[b] + (two ? 2 : 1)) % N_HALF_SLOTS;
+    ring[b] = (ring[b] + (two ? 2 : 1)) % HALF_SLOTS;
     blocks[b].push_back(r);
     n_blocks++;
   endtask
@@ -336,7 +337,7 @@ module tb_att_kvb;
       blocks[b].delete();
       ring[b] = 0;
       last_rd[b].valid = 1'b0;
-      for (int h = 0; h < N_HALF_SLOTS; h++) busy[b][h] = 1'b0;
+      for (int h = 0; h < HALF_SLOTS; h++) busy[b][h] = 1'b0;
     end
     issued_q.delete();
     alloc = '0;

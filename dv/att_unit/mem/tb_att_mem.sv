@@ -1,12 +1,12 @@
 module tb_att_mem;
   import mxu_att_pkg::*;
+  import mxu_att_spec_pkg::*;
   import mxu_pkg::mem_req_t;
   import mxu_pkg::mem_rsp_t;
   import mxu_pkg::addr_t;
   import mxu_pkg::row_data_t;
   import mxu_pkg::tag_t;
   import mxu_pkg::cause_t;
-  import mxu_pkg::N_TAGS;
 
   // Responses and loop indices are read in part.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -22,15 +22,15 @@ module tb_att_mem;
   localparam int MAX_ERRORS = 20;
 
   typedef struct {
-    int        src;
-    logic      write;
-    addr_t     addr;
-    row_data_t data;
-    logic      bank;
-    att_dest_t dest;
-    stream_e   stream;
-    tag_t      tag;     // expected, the lowest free tag at the grant
-    longint    order;   // grant order
+    int              src;
+    logic            write;
+    addr_t           addr;
+    row_data_t       data;
+    logic            bank;
+    att_dest_t       dest;
+    request_stream_e stream;
+    tag_t            tag;    // expected, the lowest free tag at the grant
+    longint          order;  // grant order
   } req_t;
 
   typedef struct {
@@ -52,11 +52,11 @@ module tb_att_mem;
   } rsp_rec_t;
 
   typedef struct {
-    bit      valid;
-    stream_e stream;
-    addr_t   addr;
-    cause_t  cause;
-    longint  order;
+    bit              valid;
+    request_stream_e stream;
+    addr_t           addr;
+    cause_t          cause;
+    longint          order;
   } rec_t;
 
   // DUT PORTS
@@ -135,12 +135,12 @@ module tb_att_mem;
   bit pend_valid[N_SRC];
   int pend_id[N_SRC];
 
-  bit tag_busy[N_TAGS];
-  int tag_id[N_TAGS];
+  bit tag_busy[TAGS];
+  int tag_id[TAGS];
   int port_fifo[$];  // granted, not yet taken by the LSU
 
-  lsu_ent_t lsu[N_TAGS];
-  bit lsu_held[N_TAGS];
+  lsu_ent_t lsu[TAGS];
+  bit lsu_held[TAGS];
   rsp_rec_t rsp_on_port[$];  // on the port this cycle
   rsp_rec_t rsp_routed[$];  // in the response register this cycle
   rsp_rec_t rsp_out_stage[$];  // read responses in the output register this cycle
@@ -194,13 +194,13 @@ module tb_att_mem;
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
 
-  function automatic stream_e src_stream(int src, logic v);
+  function automatic request_stream_e src_stream(int src, logic v);
     case (src)
-      SRC_O: return STREAM_O;
-      SRC_DESC: return STREAM_DESC;
-      2: return STREAM_Q;
-      3: return STREAM_BT;
-      default: return v ? STREAM_V : STREAM_K;
+      SRC_O: return WRITE_O;
+      SRC_DESC: return READ_DESC;
+      2: return READ_Q;
+      3: return READ_BT;
+      default: return v ? READ_V : READ_K;
     endcase
   endfunction
 
@@ -212,12 +212,12 @@ module tb_att_mem;
 
   function automatic int n_busy();
     int n = 0;
-    for (int t = 0; t < N_TAGS; t++) n += int'(tag_busy[t]);
+    for (int t = 0; t < TAGS; t++) n += int'(tag_busy[t]);
     return n;
   endfunction
 
   function automatic bit bank_outstanding(int b);
-    for (int t = 0; t < N_TAGS; t++) begin
+    for (int t = 0; t < TAGS; t++) begin
       if (tag_busy[t] && reqs[tag_id[t]].bank == 1'(b)) return 1;
     end
     foreach (rsp_out_stage[i]) begin
@@ -227,17 +227,17 @@ module tb_att_mem;
   endfunction
 
   function automatic bit lsu_empty();
-    for (int t = 0; t < N_TAGS; t++) begin
+    for (int t = 0; t < TAGS; t++) begin
       if (lsu_held[t]) return 0;
     end
     return 1;
   endfunction
 
-  function automatic att_rd_rsp_t routed_out(stream_e s);
+  function automatic att_rd_rsp_t routed_out(request_stream_e s);
     case (s)
-      STREAM_DESC: return desc_rsp;
-      STREAM_Q: return q_rsp;
-      STREAM_BT: return bt_rsp;
+      READ_DESC: return desc_rsp;
+      READ_Q: return q_rsp;
+      READ_BT: return bt_rsp;
       default: return kv_rsp;
     endcase
   endfunction
@@ -302,12 +302,12 @@ module tb_att_mem;
 
   task automatic clear_model();
     for (int s = 0; s < N_SRC; s++) pend_valid[s] = 0;
-    for (int t = 0; t < N_TAGS; t++) tag_busy[t] = 0;
+    for (int t = 0; t < TAGS; t++) tag_busy[t] = 0;
     port_fifo.delete();
     rsp_routed.delete();
     rsp_out_stage.delete();
     for (int b = 0; b < N_BANKS; b++) begin
-      rec[b]  = '{0, STREAM_DESC, '0, '0, 0};
+      rec[b]  = '{0, READ_DESC, '0, '0, 0};
       stop[b] = 0;
     end
   endtask
@@ -327,8 +327,8 @@ module tb_att_mem;
         fail($sformatf("grant %b, highest eligible %0d", gnt, first));
       if (stop_all) fail("grant under stop_all");
       if (!idle_seen) fail("grant before the LSU was idle");
-      if (n_busy() == N_TAGS) fail("grant with every tag busy");
-    end else if (first >= 0 && !stop_all && idle_seen && !mem_req_valid && n_busy() < N_TAGS) begin
+      if (n_busy() == TAGS) fail("grant with every tag busy");
+    end else if (first >= 0 && !stop_all && idle_seen && !mem_req_valid && n_busy() < TAGS) begin
       fail($sformatf("stream %0d not granted with the port empty", first));
     end
 
@@ -359,16 +359,16 @@ module tb_att_mem;
     // routed responses
     begin
       bit expect_valid[4];
-      stream_e rs[4];
+      request_stream_e rs[4];
       att_rd_rsp_t got;
-      rs = '{STREAM_DESC, STREAM_Q, STREAM_BT, STREAM_K};
+      rs = '{READ_DESC, READ_Q, READ_BT, READ_K};
       for (int i = 0; i < 4; i++) expect_valid[i] = 0;
       if (rsp_out_stage.size() > 0) begin
         req_t r = reqs[rsp_out_stage[0].id];
         if (!r.write) begin
           got = routed_out(r.stream);
           for (int i = 0; i < 4; i++) begin
-            if (rs[i] == r.stream || (rs[i] == STREAM_K && r.stream == STREAM_V))
+            if (rs[i] == r.stream || (rs[i] == READ_K && r.stream == READ_V))
               expect_valid[i] = 1;
           end
           if (got.bank != r.bank || got.dest != r.dest || got.fault != rsp_out_stage[0].fault ||
@@ -452,7 +452,7 @@ module tb_att_mem;
       if (gnt[s]) begin
         int id = pend_id[s];
         int t = -1;
-        for (int u = N_TAGS - 1; u >= 0; u--) if (!tag_busy[u]) t = u;
+        for (int u = TAGS - 1; u >= 0; u--) if (!tag_busy[u]) t = u;
         reqs[id].tag = tag_t'(t);
         reqs[id].order = next_order++;
         tag_busy[t] = 1;
@@ -462,7 +462,7 @@ module tb_att_mem;
         n_grant[s]++;
       end
     end
-    if (n_busy() == N_TAGS) n_full++;
+    if (n_busy() == TAGS) n_full++;
 
     // response register: free the tag, merge a fault and pass a read response to the output
     // register
@@ -478,7 +478,7 @@ module tb_att_mem;
         else n_fault_read++;
         if (rec[b].valid) begin
           bit retired = 1;
-          for (int t = 0; t < N_TAGS; t++) begin
+          for (int t = 0; t < TAGS; t++) begin
             if (tag_busy[t] && reqs[tag_id[t]].order == rec[b].order) retired = 0;
           end
           if (retired) n_retired_compare++;
@@ -516,7 +516,7 @@ module tb_att_mem;
 
     // LSU response, any due entry in any order
     mem_rsp_valid <= 1'b0;
-    for (int t = 0; t < N_TAGS; t++) if (lsu_held[t] && lsu[t].due <= cycle) due.push_back(t);
+    for (int t = 0; t < TAGS; t++) if (lsu_held[t] && lsu[t].due <= cycle) due.push_back(t);
     // the LSU holds a tag until the end of its response cycle
     if (due.size() > 0 && $urandom % 4 != 0) begin
       int t = due[$urandom%due.size()];
@@ -608,7 +608,7 @@ module tb_att_mem;
     reset_hold = 3;
     idle_hold = 5;
     stop_left = 0;
-    for (int t = 0; t < N_TAGS; t++) lsu_held[t] = 0;
+    for (int t = 0; t < TAGS; t++) lsu_held[t] = 0;
     for (int b = 0; b < N_BANKS; b++) clear_wait[b] = 0;
     clear_model();
     new_epoch();
@@ -630,14 +630,14 @@ module tb_att_mem;
         foreach (rsp_on_port[i]) lsu_held[rsp_on_port[i].tag] = 0;
         rsp_on_port.delete();
         idle_seen = 0;
-        for (int t = 0; t < N_TAGS; t++) lsu[t].stale = 1;
+        for (int t = 0; t < TAGS; t++) lsu[t].stale = 1;
         if (mem_rsp_valid) n_dropped++;
       end else begin
         check_cycle();
         if (flush) clear_model();
         for (int b = 0; b < N_BANKS; b++) begin
           if (bank_clear[b]) begin
-            rec[b]  = '{0, STREAM_DESC, '0, '0, 0};
+            rec[b]  = '{0, READ_DESC, '0, '0, 0};
             stop[b] = 0;
           end
         end

@@ -1,6 +1,7 @@
 // PV testbench: the lane against generated vectors, then the unit over whole commands.
 module tb_att_pv;
   import mxu_att_pkg::*;
+  import mxu_att_spec_pkg::*;
 
   localparam int TIMEOUT = 200_000;
   localparam int MAX_REPORTS = 10;
@@ -282,7 +283,7 @@ module tb_att_pv;
         blk.first = b == 0;
         blk.last = b == commands[c].blocks - 1;
         blk.start = HALF_SLOT_W'(ring);
-        ring = (ring + (blk.d128 ? 2 : 1)) % N_HALF_SLOTS;
+        ring = (ring + (blk.d128 ? 2 : 1)) % HALF_SLOTS;
         blk.mask = 16'(next_hex(fd));
         for (int g = 0; g < G_MAX; g++) blk.rescale[g] = RESCALE_W'(next_hex(fd));
         for (int g = 0; g < G_MAX; g++) begin
@@ -350,7 +351,7 @@ module tb_att_pv;
         int half;
         int slice;
         blk  = blocks[v_queue[0]];
-        half = (int'(v_rd.slot) - int'(blk.start) + N_HALF_SLOTS) % N_HALF_SLOTS;
+        half = (int'(v_rd.slot) - int'(blk.start) + HALF_SLOTS) % HALF_SLOTS;
         if (half > (blk.d128 ? 1 : 0))
           fail($sformatf("V read of half-slot %0d outside the block", v_rd.slot));
         slice = SLICES_PER_ROW * half + int'(v_rd.slice);

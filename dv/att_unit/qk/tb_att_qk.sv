@@ -1,6 +1,7 @@
 // Score path testbench: Q banks, K blocks and score beats against generated vectors.
 module tb_att_qk;
   import mxu_att_pkg::*;
+  import mxu_att_spec_pkg::*;
   import mxu_att_qk_pkg::*;
 
   localparam string BLOCK_FILE = "dv/att_tests/cases/qk_blocks.hex";
@@ -169,8 +170,8 @@ module tb_att_qk;
 
   // MODEL STATE
   // K buffer: six half-slots of 16 tokens x 64 bytes, allocated in ring order
-  logic [7:0] slot_k[N_HALF_SLOTS][BLOCK_TOKENS][64];
-  bit slot_busy[N_HALF_SLOTS];
+  logic [7:0] slot_k[HALF_SLOTS][BLOCK_TOKENS][64];
+  bit slot_busy[HALF_SLOTS];
   int ring_head;
   int alloc_next;  // next block to allocate
   int alloc_start[MAX_BLOCKS];
@@ -213,7 +214,7 @@ module tb_att_qk;
   endfunction
 
   task automatic model_reset();
-    for (int s = 0; s < N_HALF_SLOTS; s++) slot_busy[s] = 0;
+    for (int s = 0; s < HALF_SLOTS; s++) slot_busy[s] = 0;
     ring_head = 0;
     alloc_next = 0;
     head_block = 0;
@@ -320,20 +321,20 @@ module tb_att_qk;
       int n;
       int second;
       n = alloc_next;
-      second = (ring_head + 1) % N_HALF_SLOTS;
+      second = (ring_head + 1) % HALF_SLOTS;
       if (slot_busy[ring_head] || (block_slots(n) == 2 && slot_busy[second])) break;
       if (stressed && $urandom_range(0, 2) == 0) break;
       alloc_start[n] = ring_head;
       for (int h = 0; h < block_slots(n); h++) begin
         int s;
-        s = (ring_head + h) % N_HALF_SLOTS;
+        s = (ring_head + h) % HALF_SLOTS;
         slot_busy[s] = 1;
         for (int j = 0; j < BLOCK_TOKENS; j++) begin
           for (int b = 0; b < 64; b++) slot_k[s][j][b] = blk_k[n][j][64*h+b];
         end
       end
       alloc_ready[n] = cycle + (stressed ? $urandom_range(1, 40) : 1);
-      ring_head = (ring_head + block_slots(n)) % N_HALF_SLOTS;
+      ring_head = (ring_head + block_slots(n)) % HALF_SLOTS;
       alloc_next++;
     end
   endtask
@@ -365,7 +366,7 @@ module tb_att_qk;
       n = head_block;
       if (!k_head.valid) fail("K read without a head");
       index = reads_seen[n];
-      if (int'(k_rd.slot) != (alloc_start[n] + index / 16) % N_HALF_SLOTS ||
+      if (int'(k_rd.slot) != (alloc_start[n] + index / 16) % HALF_SLOTS ||
           int'(k_rd.slice) != index % 16)
         fail($sformatf("block %0d read %0d: slot %0d slice %0d", n, index, k_rd.slot, k_rd.slice));
       if (index == 0) begin
@@ -389,7 +390,7 @@ module tb_att_qk;
       n = head_block;
       if (reads_seen[n] != block_length(n) / 2)
         fail($sformatf("block %0d released after %0d reads", n, reads_seen[n]));
-      for (int h = 0; h < block_slots(n); h++) slot_busy[(alloc_start[n]+h)%N_HALF_SLOTS] = 0;
+      for (int h = 0; h < block_slots(n); h++) slot_busy[(alloc_start[n]+h)%HALF_SLOTS] = 0;
       head_block++;
     end
   endtask

@@ -1,6 +1,7 @@
 // Unit testbench of the request walker against a model of the address, order and stop rules.
 module tb_att_walk;
   import mxu_att_pkg::*;
+  import mxu_att_spec_pkg::*;
 
   // Command numbers and records are passed whole and read in part.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -127,8 +128,8 @@ module tb_att_walk;
   blk_rec_t k_wait_v[$];  // reserved for K, V not yet reserved
   blk_rec_t held_k[$];  // in the K buffer, oldest first
   blk_rec_t held_v[$];
-  bit busy_k[N_HALF_SLOTS];
-  bit busy_v[N_HALF_SLOTS];
+  bit busy_k[HALF_SLOTS];
+  bit busy_v[HALF_SLOTS];
   int ring_k;
   int ring_v;
   bt_rsp_t bt_pending[$];
@@ -191,7 +192,7 @@ module tb_att_walk;
   endfunction
 
   function automatic int page_tokens_log2(input int c);
-    return TOKEN_W + int'(cmds[c].ctx.page_code);
+    return 4 + int'(cmds[c].ctx.page_code);
   endfunction
 
   function automatic u64_t row_address(input int c, input longint token, input bit v,
@@ -226,8 +227,8 @@ module tb_att_walk;
     blk.d128  = cmds[c].ctx.d128;
     blk.first = b == cmds[c].first_block;
     blk.last  = b == cmds[c].last_block;
-    for (int j = 0; j < BLOCK_TOKENS; j++) begin
-      t = b * BLOCK_TOKENS + longint'(j);
+    for (int j = 0; j < TOKENS_PER_BLOCK; j++) begin
+      t = b * TOKENS_PER_BLOCK + longint'(j);
       blk.mask[j] = t >= longint'(cmds[c].ctx.start_token) && t < longint'(cmds[c].ctx.end_token);
     end
     return blk;
@@ -251,10 +252,10 @@ module tb_att_walk;
     half = r.blk.d128 && (k % 2 == 1);
     req = '0;
     req.valid = 1'b1;
-    req.addr = row_address(r.cmd, r.block * BLOCK_TOKENS + longint'(j), r.v, half);
+    req.addr = row_address(r.cmd, r.block * TOKENS_PER_BLOCK + longint'(j), r.v, half);
     req.bank = r.blk.bank;
     req.dest.v = r.v;
-    req.dest.slot = HALF_SLOT_W'(half ? (r.start + 1) % N_HALF_SLOTS : r.start);
+    req.dest.slot = HALF_SLOT_W'(half ? (r.start + 1) % HALF_SLOTS : r.start);
     req.dest.token = TOKEN_W'(j);
     return req;
   endfunction
@@ -292,11 +293,11 @@ module tb_att_walk;
     cmds[i].stop_at = -1;
     cmds[i].bt_fault_row = -1;
     cmds[i].q_total = int'(c.g) * (c.d128 ? 2 : 1);
-    cmds[i].first_block = longint'(c.start_token) >> TOKEN_W;
-    cmds[i].last_block = (longint'(c.end_token) - 1) >> TOKEN_W;
+    cmds[i].first_block = longint'(c.start_token) / longint'(TOKENS_PER_BLOCK);
+    cmds[i].last_block = (longint'(c.end_token) - 1) / longint'(TOKENS_PER_BLOCK);
     cmds[i].k_next_block = cmds[i].first_block;
-    first_page = longint'(c.start_token) >> (TOKEN_W + int'(c.page_code));
-    last_page = (longint'(c.end_token) - 1) >> (TOKEN_W + int'(c.page_code));
+    first_page = longint'(c.start_token) >> page_tokens_log2(i);
+    last_page = (longint'(c.end_token) - 1) >> page_tokens_log2(i);
     first_entry = c.bt_addr + u64_t'(first_page) * 4;
     last_entry = c.bt_addr + u64_t'(last_page) * 4;
     cmds[i].bt_first_row = first_entry & ~(u64_t'(ROW_BYTES) - 1);
@@ -411,11 +412,11 @@ module tb_att_walk;
              ));
       end
       if (alloc.start != HALF_SLOT_W'(ring_k)) fail("K reservation out of ring order");
-      if (busy_k[ring_k] || (two && busy_k[(ring_k+1)%N_HALF_SLOTS])) fail("K half-slot busy");
+      if (busy_k[ring_k] || (two && busy_k[(ring_k+1)%HALF_SLOTS])) fail("K half-slot busy");
       if (k_wait_v.size() > 1) fail("K reserved two blocks ahead of V");
       busy_k[ring_k] = 1'b1;
-      if (two) busy_k[(ring_k+1)%N_HALF_SLOTS] = 1'b1;
-      ring_k = (ring_k + (two ? 2 : 1)) % N_HALF_SLOTS;
+      if (two) busy_k[(ring_k+1)%HALF_SLOTS] = 1'b1;
+      ring_k = (ring_k + (two ? 2 : 1)) % HALF_SLOTS;
       k_wait_v.push_back(r);
       held_k.push_back(r);
     end else begin
@@ -438,10 +439,10 @@ module tb_att_walk;
         end
       end
       if (alloc.start != HALF_SLOT_W'(ring_v)) fail("V reservation out of ring order");
-      if (busy_v[ring_v] || (two && busy_v[(ring_v+1)%N_HALF_SLOTS])) fail("V half-slot busy");
+      if (busy_v[ring_v] || (two && busy_v[(ring_v+1)%HALF_SLOTS])) fail("V half-slot busy");
       busy_v[ring_v] = 1'b1;
-      if (two) busy_v[(ring_v+1)%N_HALF_SLOTS] = 1'b1;
-      ring_v = (ring_v + (two ? 2 : 1)) % N_HALF_SLOTS;
+      if (two) busy_v[(ring_v+1)%HALF_SLOTS] = 1'b1;
+      ring_v = (ring_v + (two ? 2 : 1)) % HALF_SLOTS;
       void'(k_wait_v.pop_front());
       held_v.push_back(r);
     end
@@ -612,7 +613,7 @@ module tb_att_walk;
           ) < release_pct) begin
         void'(held_k.pop_front());
         busy_k[r.start] = 1'b0;
-        if (r.blk.d128) busy_k[(r.start+1)%N_HALF_SLOTS] = 1'b0;
+        if (r.blk.d128) busy_k[(r.start+1)%HALF_SLOTS] = 1'b0;
         cmds[c].k_released++;
         if (r.blk.last) q_free_r[cmds[c].bank] = 1'b1;
       end
@@ -628,7 +629,7 @@ module tb_att_walk;
           ))) begin
         void'(held_v.pop_front());
         busy_v[r.start] = 1'b0;
-        if (r.blk.d128) busy_v[(r.start+1)%N_HALF_SLOTS] = 1'b0;
+        if (r.blk.d128) busy_v[(r.start+1)%HALF_SLOTS] = 1'b0;
         cmds[c].v_released++;
         if (r.blk.last) report(c);
       end
@@ -702,7 +703,7 @@ module tb_att_walk;
     if (!rst_n || flush) return;
 
     // The buffer model shows a reservation or a release from the next cycle on.
-    for (int h = 0; h < N_HALF_SLOTS; h++) begin
+    for (int h = 0; h < HALF_SLOTS; h++) begin
       k_free[h] = !busy_k[h];
       v_free[h] = !busy_v[h];
     end
@@ -752,7 +753,7 @@ module tb_att_walk;
       bank_cmd[b] = -1;
       q_free_r[b] = 1'b1;
     end
-    for (int h = 0; h < N_HALF_SLOTS; h++) begin
+    for (int h = 0; h < HALF_SLOTS; h++) begin
       busy_k[h] = 1'b0;
       busy_v[h] = 1'b0;
     end
