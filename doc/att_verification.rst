@@ -9,6 +9,14 @@ with assertions on, has a cycle watchdog and ends with one ``RESULT`` line. ``ma
 all of them through the house runner (``dv/scripts/run_tests.sh`` with ``BLOCK=att``), and
 ``make ci`` runs that target beside the MXU's checks.
 
+The figures that the checks compare with come from those documents, never from the RTL packages.
+The reference model, the top-level testbench and the unit benches take them from
+``dv/att_tb/mxu_att_spec_pkg.sv``, where each group names the document and section that give it:
+the targets, the queue depth, the tag count, the abort bound, the block and half-slot sizes, the
+descriptor layout and codes, the report codes and flags, and the register map with its reset
+values. tb_att_cmd keeps its own reading of the descriptor layout and the causes. From the RTL
+packages the benches take only the types, widths and sizes of ports and the encoding of stimulus.
+
 Reference models
 ----------------
 
@@ -146,7 +154,8 @@ fails if a planned case never occurs.
      - What it checks
    * - tb_att_cmd, tb_att_csr
      - every descriptor rule and cause, report order and timing, queue full, abort in each phase,
-       reset in traffic; every register against a cycle model and the C header
+       reset in traffic; every register against a cycle model, and every value of the C header
+       against the interface
    * - tb_att_walk
      - every request address and destination against a model of the address rule over every page
        size, D, G and unaligned range, the K-ahead-of-V order, block-table rows, slot reservation
