@@ -125,3 +125,38 @@ Later findings
      - medium
      - Three weight buffers.
      - stream_d64, tb_att_smx
+
+Review of the port constraints
+------------------------------
+
+The engine's own port constraints (Attention engine interface, Port timing) were reviewed with
+the engine's documents, the constraints and the netlists of a ``make att_synth`` run, by a
+reviewer who had not written them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 28 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - AR-12
+     - ``i_mem_req_ready`` listed in the LSU request group beside ``o_mem_req_valid``. The group
+       check only asked that each name be a port of the top, and the tool only warns when an
+       output delay lands on an input, so the ready kept the unit budget of 500 ps in place of
+       1,250 ps and the run passed.
+     - medium
+     - Each group names its direction, and a port of the other direction stops the run.
+     - ``make att_synth``, and its block timing step on a copy of the constraints with that
+       misplaced port, which stopped with an error
+   * - AR-13
+     - The timing run set every path from ``i_rst_n`` false because the reset net is unbuffered
+       before placement. Five outputs depend on the reset in the same cycle (``o_cmd_ready``,
+       ``o_done_valid``, ``o_reg_ready``, ``o_reg_rvalid``, ``o_mem_req_valid``), and the engine
+       has no layout that would time them later, so no run timed them.
+     - medium
+     - ``make att_synth`` sets only the reset's paths into registers, macros and module models
+       false, and times the paths to the outputs on the unbuffered net.
+     - ``make att_synth`` (its worst path is the reset into ``o_cmd_ready``)
