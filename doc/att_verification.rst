@@ -113,7 +113,7 @@ Tests
        all 32 tags outstanding at once
    * - stream_d128, stream_d64, stream_page16, back_to_back_16, latency_one_block,
        data_independence
-     - the targets of the specification (Targets below)
+     - the targets of the engine (Targets below)
    * - att_fence_write_rsp, att_fence_order, att_tag_reuse, att_reset_mid,
        att_two_faults_younger_first, att_abort_drain, att_late_write_fault
      - the counterexamples of the memory-protocol model's rejected rules, as the Attention engine
