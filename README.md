@@ -567,7 +567,7 @@ Features:
 
 ### Measured results
 
-The targets are those of the Attention engine specification. The test and mutant figures come
+The targets are those of the Attention engine verification plan (Targets). The test and mutant figures come
 from `make att_test` and `make att_mutants` in the last .ci/run, on this tree.
 
 | figure | target | measured | measured by |
@@ -580,24 +580,30 @@ from `make att_test` and `make att_mutants` in the last .ci/run, on this tree.
 | the same command with other data (zeros, NaN, masks, other pages) | equal cycles | 727 cycles for all five | `make att_test`, data_independence |
 | tests | all pass | 64 of 64 (10 unit testbenches and 54 top-level runs) | `make att_test` |
 | mutants | every row killed, at most two waived | 29 killed and 1 waived (m22, proved equivalent) of 30 rows | `make att_mutants` |
-| worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +493.7 ps (TNS 0) | `make att_synth` |
+| worst setup slack at 2.5 ns, slow corner, before placement, with the engine's own port constraints | 0 ps or more | +84.7 ps (TNS 0), from `i_rst_n` to `o_cmd_ready`; +493.7 ps on every path that does not start at the reset | `make att_synth` |
 | cells | none (a few hundred thousand in the plan) | about 1.10 million (score cell 2,568 x 128, PV lane 20,718 x 16, 64 RAM macros) | `make att_synth` |
 | Murphi model of the memory protocol | pass, every rejected rule caught | pass (3,060,403 states, 45 s), 7 of 7 rejected rules caught | `make model` |
 
-`make att_synth` maps each unit once with the score cell and the PV lane as black boxes, times
-those two alone, and times the whole engine with their timing models, as `make synth` does for
-the MXU. The figures are from its run on this tree's RTL (two jobs beside .ci/run). Its worst
-path is the K slice read address from qk into the RAM macros of kvb (+493.7 ps). The first run
-missed by 130.9 ps (TNS -14,945.1 ps) on the response routing of
-mxu_att_mem into the half-slot counters of kvb and the block-table buffer of the walker, because
-the tag table read and the consumers' bookkeeping shared a cycle. mem now registers the routed
-response once more, which added 3 cycles to the one-block latency (342 before). The same run
-reports a hold slack of -77.2 ps on the paths from the score cells into the round lanes of qk,
-where the cell's extracted timing model gives a clock-to-output of -220.7 ps; the cell's own run
-has +47.3 ps of hold. Hold is repaired in layout, which has not been run for the engine. The
-cell count is well above the plan's estimate, mostly in qk (Q banks and the round lanes, 173,524
-cells besides the score cells), the 16 PV lanes and the 16 output multipliers of mxu_att_out
-(114,128).
+`make att_synth` maps each unit once with the score cell and the PV lane as black boxes, times those
+two alone, and times the whole engine with their timing models, as `make synth` does for the MXU.
+Its ports are timed with the engine's own constraints, syn/mxu_att.sdc (Attention engine interface,
+Port timing), and the run stops if a port group names a missing port or one of the other direction,
+or leaves a port of the top without a group. The figures are from its run on this tree's RTL and
+constraints (two jobs). Its worst path runs from `i_rst_n` to `o_cmd_ready` (+84.7 ps), one of the
+five outputs that follow the reset in the same cycle. These paths are timed on the unbuffered reset
+net, because the engine has no layout that would time them later, while the reset's paths into
+registers and macros are left to a layout. The worst path that does not start at the reset is the K
+slice read address from qk into the RAM macros of kvb (+493.7 ps). The worst path into the command
+queue starts at `i_cmd_valid` (+1,444.0 ps), and the worst path from a register to an output ends at
+`o_cmd_ready` (+994.6 ps). The first run on the engine's RTL missed by 130.9 ps (TNS -14,945.1 ps)
+on the response routing of mxu_att_mem into the half-slot counters of kvb and the block-table buffer
+of the walker, because the tag table read and the consumers' bookkeeping shared a cycle. mem now
+registers the routed response once more, which added 3 cycles to the one-block latency (342 before).
+The run reports a hold slack of -77.2 ps on the paths from the score cells into the round lanes of
+qk, where the cell's extracted timing model gives a clock-to-output of -220.7 ps. The cell's own run
+has +47.3 ps of hold. Hold is repaired in layout, which has not been run for the engine. The cell
+count is well above the plan's estimate, mostly in qk (Q banks and the round lanes, 173,524 cells
+besides the score cells), the 16 PV lanes and the 16 output multipliers of mxu_att_out (114,128).
 
 The tests and the two reference models are described in the Attention engine verification plan.
 The SystemVerilog model and the Python model (fractions and ml-dtypes) agree bit for bit on the 68
@@ -611,6 +617,9 @@ cases of dv/att_tests/cases (`tb_att_ref_check`).
 - The engine's synthesis RAMs take 128 words, because the synthesis RAM wrapper of the MXU maps
   only 128-word and 32-word macros and a new mapping would change a layout input of the MXU. The K
   and V buffers use 96 of their words and the O accumulators 64.
+- The register model of the top-level scoreboard takes a counter as unknown after a clearing write
+  in the cycle of one of its events, although the interface counts that event after the clear. Only
+  tb_att_csr checks that case exactly.
 - mxu_att_walk keeps 724 lines of logic after its K/V row pipeline moved into mxu_att_walk_rows
   (206), past the house guide of about 600. The rest (command slots, block-table buffer, block
   build, reservation order and Q rows) shares most of its state, and the split that would bring
