@@ -183,12 +183,12 @@ class mxu_tb_cov;
     cp_queue_full: coverpoint queue_full {bins offered_to_full = {1};}
     cp_backpressure: coverpoint backpressure {bins request_held = {1};}
     cp_tags: coverpoint tags {
-      bins below_half = {[0 : N_TAGS / 2 - 1]};
-      bins above_half = {[N_TAGS / 2 : N_TAGS - 1]};
-      bins all_tags = {N_TAGS};
+      bins below_half = {[0 : OUTSTANDING_REQUESTS / 2 - 1]};
+      bins above_half = {[OUTSTANDING_REQUESTS / 2 : OUTSTANDING_REQUESTS - 1]};
+      bins all_tags = {OUTSTANDING_REQUESTS};
     }
     cp_contexts: coverpoint contexts {
-      bins none = {0}; bins some = {[1 : N_CTX - 1]}; bins all_contexts = {N_CTX};
+      bins none = {0}; bins some = {[1 : MEM_IN_FLIGHT - 1]}; bins all_contexts = {MEM_IN_FLIGHT};
     }
   endgroup
 
@@ -484,7 +484,7 @@ class mxu_tb_cov;
         end
       end
       OP_READC: begin
-        if (cycle < env.sb.last_c_write[int'(u.c_tile)] + SLOT_VISIBLE)
+        if (cycle < env.sb.last_c_write[int'(u.c_tile)] + MMA_TO_C_READABLE)
           cg_wait.sample(WAIT_VISIBLE);
       end
       OP_LOAD, OP_STORE: begin
@@ -502,7 +502,7 @@ class mxu_tb_cov;
         end
         if (u.op == OP_STORE && is_c_tile(
                 u.tile
-            ) && cycle < env.sb.last_c_write[int'(u.tile)-N_IN_TILES] + SLOT_VISIBLE) begin
+            ) && cycle < env.sb.last_c_write[int'(u.tile)-N_IN_TILES] + MMA_TO_C_READABLE) begin
           cg_wait.sample(WAIT_VISIBLE);
         end
       end

@@ -75,7 +75,8 @@ class mxu_tb_lsu;
   function string take(mem_req_t q, int cycle, int row = -1);
     lsu_entry_t e;
     if (tag_open[q.tag]) return $sformatf("tag %0d reused while outstanding", q.tag);
-    if (open_q.size() + int'(rsp_valid) >= N_TAGS) return "more than 32 requests outstanding";
+    if (open_q.size() + int'(rsp_valid) >= OUTSTANDING_REQUESTS)
+      return $sformatf("more than %0d requests outstanding", OUTSTANDING_REQUESTS);
 
     e.tag   = q.tag;
     e.write = q.write;

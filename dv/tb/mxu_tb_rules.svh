@@ -16,8 +16,6 @@ endclass
 // steps them in every cycle of every test, and each rule counts the cases it met, so a test
 // can show that its checks ran.
 class mxu_tb_rules;
-  localparam int MEM_IN_FLIGHT = 4;  // LOADs and STOREs, Issue and completion
-
   mxu_tb_env env;
   int last_mma = -1000;
   int last_read[N_IN_TILES];  // issue of the last MMA reading the tile
@@ -119,16 +117,16 @@ class mxu_tb_rules;
   // READY, QUEUE EDGES AND CONTEXTS
   function void port_checks();
     if (!env.s_ready) begin
-      if (prev_queued < QUEUE_DEPTH) begin
+      if (prev_queued < QUEUE_MICRO_OPS) begin
         fail($sformatf("o_uop_ready low with %0d ops queued at the start of the cycle",
                        prev_queued));
       end else begin
         note("ready low with the queue full");
       end
     end
-    if (prev_queued == QUEUE_DEPTH - 1 && env.s_accepted && !env.s_issued_valid)
+    if (prev_queued == QUEUE_MICRO_OPS - 1 && env.s_accepted && !env.s_issued_valid)
       note("queue becomes full");
-    if (prev_queued == QUEUE_DEPTH && env.s_issued_valid) note("head issues from a full queue");
+    if (prev_queued == QUEUE_MICRO_OPS && env.s_issued_valid) note("head issues from a full queue");
     if (prev_queued == 1 && env.s_issued_valid && env.s_accepted)
       note("accept as the queue empties");
     if (prev_queued == 0 && env.s_accepted) note("accept into an empty queue");
@@ -296,10 +294,10 @@ class mxu_tb_rules;
 
     // CSR ops behind an MMA
     if (x.u.op inside {OP_CSRR, OP_CSRW}) begin
-      if (cycle - last_mma < SLOT_VISIBLE) begin
-        fail($sformatf("%s issued at t+%0d of the MMA before it, before its t+22", x.show(),
-                       cycle - last_mma));
-      end else if (cycle - last_mma < 2 * SLOT_VISIBLE) begin
+      if (cycle - last_mma < MMA_TO_C_READABLE) begin
+        fail($sformatf("%s issued at t+%0d of the MMA before it, before its t+%0d", x.show(),
+                       cycle - last_mma, MMA_TO_C_READABLE));
+      end else if (cycle - last_mma < 2 * MMA_TO_C_READABLE) begin
         note("CSR op behind an MMA");
       end
     end

@@ -69,7 +69,7 @@ class mxu_tb_scoreboard;
         mma_issues.push_back(cycle);
       end
       OP_READC: begin
-        if (cycle < last_c_write[c] + SLOT_VISIBLE) begin
+        if (cycle < last_c_write[c] + MMA_TO_C_READABLE) begin
           error($sformatf(
                 "%s read C%0d %0d cycles after an MMA on it", op.show(), c, cycle - last_c_write[c]
                 ));
@@ -87,7 +87,7 @@ class mxu_tb_scoreboard;
       OP_STORE: begin
         if (is_c_tile(
                 op.u.tile
-            ) && cycle < last_c_write[int'(op.u.tile)-N_IN_TILES] + SLOT_VISIBLE) begin
+            ) && cycle < last_c_write[int'(op.u.tile)-N_IN_TILES] + MMA_TO_C_READABLE) begin
           error($sformatf(
                 "%s stored C%0d %0d cycles after an MMA on it",
                 op.show(),
@@ -103,7 +103,7 @@ class mxu_tb_scoreboard;
         if (mem_q.size() > 0) begin
           error($sformatf("%s issued before the older %s completed", op.show(), mem_q[0].show()));
         end
-        if (cycle < last_mma_issue + SLOT_VISIBLE) begin
+        if (cycle < last_mma_issue + MMA_TO_C_READABLE) begin
           error($sformatf(
                 "%s issued %0d cycles after an MMA, before it completed",
                 op.show(),
@@ -292,18 +292,16 @@ class mxu_tb_scoreboard;
   // RESULT PORT
   function mxu_tb_op result(bit valid, result_t r);
     mxu_tb_op op;
-    while (result_q.size() > 0 && result_q[0].issue_cycle + SLOT_RESULT < cycle) begin
+    while (result_q.size() > 0 && result_q[0].issue_cycle + ISSUE_TO_RESULT < cycle) begin
       result_t dropped;
-      error(
-          $sformatf(
-          "no result for %s in cycle %0d", result_q[0].show(), result_q[0].issue_cycle + SLOT_RESULT
-          ));
+      error($sformatf("no result for %s in cycle %0d", result_q[0].show(),
+                      result_q[0].issue_cycle + ISSUE_TO_RESULT));
       void'(model.pop_result(dropped));
       void'(result_q.pop_front());
     end
     if (!valid) return null;
 
-    if (result_q.size() == 0 || result_q[0].issue_cycle + SLOT_RESULT != cycle) begin
+    if (result_q.size() == 0 || result_q[0].issue_cycle + ISSUE_TO_RESULT != cycle) begin
       error($sformatf("result with id %0d that no READC or CSRR expects", r.id));
       return null;
     end
@@ -361,7 +359,7 @@ class mxu_tb_scoreboard;
     if (queued > 0) error($sformatf("o_idle with %0d queued ops", queued));
     if (issued_now) error("o_idle in an issue cycle");
     if (mem_q.size() > 0) error($sformatf("o_idle while %s is in flight", mem_q[0].show()));
-    if (cycle <= last_mma_issue + SLOT_VISIBLE - 1) begin
+    if (cycle <= last_mma_issue + MMA_TO_C_READABLE - 1) begin
       error($sformatf("o_idle %0d cycles after an MMA issued", cycle - last_mma_issue));
     end
     if (model.trap_pending() && !trap_open) error("o_idle with a trap pending");

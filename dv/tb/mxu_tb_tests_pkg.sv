@@ -225,7 +225,7 @@ package mxu_tb_tests_pkg;
       start = env.cycle;
       while (!hit && env.cycle - start < 4000) begin
         env.wait_cycles(1);
-        hit = env.lsu.open_q.size() > 0 && env.cycle - env.sb.last_mma_issue < SLOT_DRAIN;
+        hit = env.lsu.open_q.size() > 0 && env.cycle - env.sb.last_mma_issue < DRAIN_BEAT0;
         if (hit) begin
           hit = 1'b0;
           foreach (env.sb.mem_q[n]) begin
@@ -291,12 +291,12 @@ package mxu_tb_tests_pkg;
       env.wait_issue(reader, reader_cycle);
       $display("latency %s %s offset %0d: MMA issue %0d, reader issue %0d", fmt.name(),
                readc ? "READC" : "STORE", offset, mma_cycle, reader_cycle);
-      require(reader_cycle - mma_cycle == SLOT_VISIBLE, $sformatf(
+      require(reader_cycle - mma_cycle == MMA_TO_C_READABLE, $sformatf(
               "%s %s issued %0d cycles after the MMA, expected %0d",
               fmt.name(),
               readc ? "READC" : "STORE",
               reader_cycle - mma_cycle,
-              SLOT_VISIBLE
+              MMA_TO_C_READABLE
               ));
       settle();
     endtask
@@ -319,8 +319,8 @@ package mxu_tb_tests_pkg;
       foreach (ALL_FMTS[f]) begin
         measure(ALL_FMTS[f], 1'b0, -1);
         measure(ALL_FMTS[f], 1'b1, -1);
-        measure(ALL_FMTS[f], 1'b0, SLOT_VISIBLE - queue_latency);
-        measure(ALL_FMTS[f], 1'b1, SLOT_VISIBLE - queue_latency);
+        measure(ALL_FMTS[f], 1'b0, MMA_TO_C_READABLE - queue_latency);
+        measure(ALL_FMTS[f], 1'b1, MMA_TO_C_READABLE - queue_latency);
       end
     endtask
   endclass
@@ -847,7 +847,7 @@ package mxu_tb_tests_pkg;
       preload_all();
       zero_all_c();
       settle();
-      for (int offset = SLOT_VISIBLE - 3; offset <= SLOT_VISIBLE; offset++) begin
+      for (int offset = MMA_TO_C_READABLE - 3; offset <= MMA_TO_C_READABLE; offset++) begin
         int mma;
         int mma_cycle;
         int store;
@@ -861,8 +861,8 @@ package mxu_tb_tests_pkg;
         require(env.issue_of.exists(store), "STORE never issued");
 
         // The STORE would issue in t+22, so it survives only a flush in that very cycle.
-        if (offset == SLOT_VISIBLE) begin
-          require(env.issue_of[store] == mma_cycle + SLOT_VISIBLE, $sformatf(
+        if (offset == MMA_TO_C_READABLE) begin
+          require(env.issue_of[store] == mma_cycle + MMA_TO_C_READABLE, $sformatf(
                   "STORE issued at t+%0d around a flush in t+22", env.issue_of[store] - mma_cycle));
         end else begin
           require(env.issue_of[store] > mma_cycle + offset, $sformatf(

@@ -356,11 +356,11 @@ package mxu_tb_corner_tests_pkg;
       env.wait_issue(reader, reader_cycle);
       settle();
       $display("%s: MMA issue %0d, reader issue %0d", what, mma_cycle, reader_cycle);
-      require(reader_cycle - mma_cycle == SLOT_VISIBLE, $sformatf(
+      require(reader_cycle - mma_cycle == MMA_TO_C_READABLE, $sformatf(
               "%s issued %0d cycles after the MMA, expected %0d",
               what,
               reader_cycle - mma_cycle,
-              SLOT_VISIBLE
+              MMA_TO_C_READABLE
               ));
 
       require_c_known(0, what);

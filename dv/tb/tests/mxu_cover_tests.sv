@@ -24,8 +24,9 @@ package mxu_tb_cover_tests_pkg;
       void'(env.push(mk_readc(0, 11)));
       settle();
       $display("most requests outstanding: %0d", env.lsu.max_open);
-      require(env.lsu.max_open == N_TAGS, $sformatf(
-              "at most %0d requests outstanding, expected %0d", env.lsu.max_open, N_TAGS));
+      require(env.lsu.max_open == OUTSTANDING_REQUESTS, $sformatf(
+              "at most %0d requests outstanding, expected %0d", env.lsu.max_open,
+              OUTSTANDING_REQUESTS));
     endtask
   endclass
 

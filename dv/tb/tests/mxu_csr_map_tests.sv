@@ -69,12 +69,12 @@ package mxu_tb_csr_map_tests_pkg;
       foreach (LISTED[n]) read(LISTED[n]);
     endfunction
 
-    // Only the next QUEUE_DEPTH ops can be queued behind a CSRR, so the scan of accepts
+    // No more than a full queue of ops can be queued behind a CSRR, so the scan of accepts
     // stops there to keep the sweep fast.
     function csr_data_t status_of(int number);
       csr_data_t value = 32'h10;
       if (!env.issue_of.exists(number)) return value;
-      for (int n = number + 1; n <= number + QUEUE_DEPTH && env.accept_of.exists(n); n++) begin
+      for (int n = number + 1; n <= number + QUEUE_MICRO_OPS && env.accept_of.exists(n); n++) begin
         if (env.accept_of[n] < env.issue_of[number]) value++;
       end
       return value;

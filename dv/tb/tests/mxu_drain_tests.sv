@@ -307,20 +307,20 @@ package mxu_tb_drain_tests_pkg;
       void'(env.push(mk_store(11, DRAIN_RESULT_AREA)));
       void'(env.push(mk_readc(1, 0)));
       env.wait_issue(mma, mma_cycle);
-      if (env.cycle > mma_cycle + SLOT_DRAIN + beat - 2) begin
+      if (env.cycle > mma_cycle + DRAIN_BEAT0 + beat - 2) begin
         fail("the MMA issue was seen too late to place the reset");
         return;
       end
-      while (env.cycle < mma_cycle + SLOT_DRAIN + beat - 2) env.wait_cycles(1);
+      while (env.cycle < mma_cycle + DRAIN_BEAT0 + beat - 2) env.wait_cycles(1);
       require(env.lsu.open_q.size() > 0, "no LSU request outstanding at reset");
       env.core.hold = 1'b1;
       env.reset_left = length;
-      env.lsu.hold_until = mma_cycle + SLOT_DRAIN + beat + length;
+      env.lsu.hold_until = mma_cycle + DRAIN_BEAT0 + beat + length;
       while (env.rst_n || env.reset_end_cycle >= 0) env.wait_cycles(1);
-      require(reset_start == mma_cycle + SLOT_DRAIN + beat, $sformatf(
+      require(reset_start == mma_cycle + DRAIN_BEAT0 + beat, $sformatf(
               "reset began at t+%0d of the MMA, planned t+%0d",
               reset_start - mma_cycle,
-              SLOT_DRAIN + beat
+              DRAIN_BEAT0 + beat
               ));
       $display("MMA issued in %0d, reset in %0d..%0d (t+%0d, %0d cycles)", mma_cycle, reset_start,
                reset_start + length - 1, reset_start - mma_cycle, length);

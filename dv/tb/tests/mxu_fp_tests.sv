@@ -79,7 +79,7 @@ package mxu_tb_fp_tests_pkg;
       int cycle;
       data = '0;
       if (!env.issue_of.exists(number)) return 1'b0;
-      cycle = env.issue_of[number] + SLOT_RESULT;
+      cycle = env.issue_of[number] + ISSUE_TO_RESULT;
       if (!results_at.exists(cycle)) return 1'b0;
       data = results_at[cycle].data;
       return 1'b1;

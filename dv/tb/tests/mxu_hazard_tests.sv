@@ -9,7 +9,7 @@ package mxu_tb_hazard_tests_pkg;
   import mxu_tb_crand_tests_pkg::*;
 
   localparam addr_t HAZARD_RESULT_AREA = 64'hA000_0000;  // STORE targets, 4 KiB apart
-  localparam int FULL = mxu_pkg::QUEUE_DEPTH;
+  localparam int FULL = QUEUE_MICRO_OPS;
   localparam int STALL = 3000;  // cycles of a held LSU port
   localparam int LONG = 5000;  // latency of one held response
   localparam op_e HAZARD_KINDS[8] = '{
@@ -291,8 +291,8 @@ package mxu_tb_hazard_tests_pkg;
 
       require(issues(x) == 1, $sformatf("%s: issued %0d times", what, issues(x)));
       if (kind <= 2 && env.accept_of.exists(x)) begin
-        if (env.accept_of[x] + queue_latency <= t + SLOT_VISIBLE) begin
-          require(issued_at(x) == t + SLOT_VISIBLE, $sformatf(
+        if (env.accept_of[x] + queue_latency <= t + MMA_TO_C_READABLE) begin
+          require(issued_at(x) == t + MMA_TO_C_READABLE, $sformatf(
                   "%s: issued at t+%0d, the C hazard holds it to t+22 and nothing else",
                   what, issued_at(x) - t));
           held_reads++;
@@ -878,8 +878,8 @@ package mxu_tb_hazard_tests_pkg;
       void'(env.push(mk_mma(1, 2, 3, FMT_INT8)));
       for (int c = 0; c < N_C_TILES; c++) void'(env.push(mk_store(N_IN_TILES + c, result_area())));
       while (env.cycle < start + STALL) env.wait_cycles(1);
-      require(env.lsu.max_open >= N_TAGS, $sformatf("at most %0d requests were held, not %0d",
-                                                    env.lsu.max_open, N_TAGS));
+      require(env.lsu.max_open >= OUTSTANDING_REQUESTS, $sformatf(
+              "at most %0d requests were held, not %0d", env.lsu.max_open, OUTSTANDING_REQUESTS));
       require(issued_at(fifth) < 0, "a fifth LOAD issued while four held every context");
       require_gaps(mmas, "MMAs while every response is held");
       env.wait_quiet(1000);

@@ -68,7 +68,7 @@ package mxu_tb_lsu_edge_tests_pkg;
       end
       landed = first_response(load) - issued_at(mma);
       require(first_response(load) >= 0, $sformatf("%s: no response seen", what));
-      if (first_response(load) >= 0 && landed < SLOT_VISIBLE) early_rounds++;
+      if (first_response(load) >= 0 && landed < MMA_TO_C_READABLE) early_rounds++;
       $display("%s: LOAD issued at t+%0d, first row at t+%0d", what, issued_at(load) - issued_at(mma),
                landed);
     endtask
@@ -244,8 +244,8 @@ package mxu_tb_lsu_edge_tests_pkg;
       require(env.core.flushes - env.core.trap_flushes > flushes,
               "no flush of the core's own in the faulting stream");
 
-      $display("LOADs into a C whose first row came before t+%0d of the MMA: %0d", SLOT_VISIBLE,
-               early_rounds);
+      $display("LOADs into a C whose first row came before t+%0d of the MMA: %0d",
+               MMA_TO_C_READABLE, early_rounds);
       foreach (env.lsu.latency_count[latency]) begin
         $display("latency %0d: %0d requests", latency, env.lsu.latency_count[latency]);
         require(latency >= FASTEST && latency <= SLOWEST, $sformatf(

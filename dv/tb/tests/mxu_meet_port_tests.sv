@@ -169,12 +169,12 @@ package mxu_tb_meet_port_tests_pkg;
       for (int kind = 0; kind < 4; kind++) begin
         for (int beat = 0; beat < 2; beat++) begin
           if (kind == 2) begin
-            require(response_hit.exists(SLOT_DRAIN + beat), $sformatf(
-                    "no LOAD response came at t+%0d", SLOT_DRAIN + beat));
+            require(response_hit.exists(DRAIN_BEAT0 + beat), $sformatf(
+                    "no LOAD response came at t+%0d", DRAIN_BEAT0 + beat));
           end else begin
-            require(accept_hit.exists(kind * 100 + SLOT_DRAIN + beat - queue_latency), $sformatf(
+            require(accept_hit.exists(kind * 100 + DRAIN_BEAT0 + beat - queue_latency), $sformatf(
                     "no %s was taken so that it could issue at t+%0d", kind_name(kind),
-                    SLOT_DRAIN + beat));
+                    DRAIN_BEAT0 + beat));
           end
         end
       end

@@ -8,7 +8,6 @@ package mxu_tb_meet_tests_pkg;
 
   localparam addr_t MEET_AREA = 64'h8000_0000;  // tile images, 4 KiB apart
   localparam addr_t MEET_RESULT_AREA = 64'h8100_0000;
-  localparam int QUEUE_DEPTH = 8;
   localparam int FAST = 4;  // shortest LSU latency
   localparam int SLOW = 60;  // latency that keeps a row outstanding
   localparam int HELD = 100000;  // a response the test places by hand
@@ -365,7 +364,7 @@ package mxu_tb_meet_tests_pkg;
       for (int r = 0; r < ROWS; r++) env.lsu.latency_once[base+addr_t'(r*ROW_BYTES)] = 200;
       load = env.push(mk_load(0, base));
       mma  = env.push(mk_mma(0, 0, 1, FMT_INT8));
-      for (int n = 0; n < QUEUE_DEPTH + 4; n++) zeros.push_back(env.push(mk_zero(1 + n % 3)));
+      for (int n = 0; n < QUEUE_MICRO_OPS + 4; n++) zeros.push_back(env.push(mk_zero(1 + n % 3)));
       void'(env.push(mk_readc(0, 0)));
 
       // count the ops held while the MMA waits
@@ -375,14 +374,14 @@ package mxu_tb_meet_tests_pkg;
         accepted = env.core.pending_q.size();
         if (accepted > most) most = accepted;
         if (env.core.valid && !env.s_ready && env.rst_n) refused++;
-        if (!env.s_ready && accepted < QUEUE_DEPTH && env.cycle > env.issue_of[load] + 2) begin
+        if (!env.s_ready && accepted < QUEUE_MICRO_OPS && env.cycle > env.issue_of[load] + 2) begin
           fail($sformatf("o_uop_ready low with %0d ops queued and none issuing", accepted));
         end
       end
       settle();
 
-      require(most == QUEUE_DEPTH, $sformatf(
-              "%0d ops held while the head waited, the queue holds %0d", most, QUEUE_DEPTH));
+      require(most == QUEUE_MICRO_OPS, $sformatf(
+              "%0d ops held while the head waited, the queue holds %0d", most, QUEUE_MICRO_OPS));
       require(refused > 0, "no op was offered to the full queue");
       require(issues(mma) == 1, "the MMA did not issue once");
       $display("held %0d ops, refused %0d offers", most, refused);

@@ -226,8 +226,8 @@ package mxu_tb_reset_tests_pkg;
       if (mma_issue >= 0) begin
         int offset = reset_start - mma_issue;
         if (offset < STEPS) count("FP MMA reading its operands");
-        else if (offset < SLOT_DRAIN) count("FP MMA in the array");
-        else if (offset < SLOT_VISIBLE) count("FP MMA in its drain and rounding");
+        else if (offset < DRAIN_BEAT0) count("FP MMA in the array");
+        else if (offset < MMA_TO_C_READABLE) count("FP MMA in its drain and rounding");
       end
     endfunction
 
@@ -534,10 +534,10 @@ package mxu_tb_reset_tests_pkg;
         require(known == '1, $sformatf("%s: the model does not know stored row %0d", what, r));
       end
       require(env.issue_of.exists(again) && env.issue_of.exists(reads[0]) &&
-              env.issue_of[reads[0]] - env.issue_of[again] == SLOT_VISIBLE, $sformatf(
+              env.issue_of[reads[0]] - env.issue_of[again] == MMA_TO_C_READABLE, $sformatf(
               "%s: READC of C0 right behind the MMA after reset did not issue at t+%0d",
               what,
-              SLOT_VISIBLE
+              MMA_TO_C_READABLE
               ));
       if (!fp()) expect_csr(fflags, '0, '1, {what, ", FFLAGS after the INT MMA"});
       else expect_csr(fflags, '0, 32'h4, {what, ", FFLAGS invalid after the FP MMA"});
@@ -572,7 +572,7 @@ package mxu_tb_reset_tests_pkg;
         monitor();
       join_none
 
-      for (offset = 0; offset <= SLOT_VISIBLE; offset++) begin
+      for (offset = 0; offset <= MMA_TO_C_READABLE; offset++) begin
         length = lengths[(offset+shift)%lengths.size()];
         kind   = first_e'((offset + shift) % FIRST_KINDS);
         cut_round();
@@ -653,7 +653,7 @@ package mxu_tb_reset_tests_pkg;
       if (env.s_req_valid && env.req_waiting) count("request held across the reset edge");
       if (env.s_req_valid && !env.req_waiting) count("request taken in the last cycle");
       if (env.lsu.open_q.size() > 0) count("responses outstanding");
-      if (env.lsu.open_q.size() + int'(env.lsu.rsp_valid) >= N_TAGS) begin
+      if (env.lsu.open_q.size() + int'(env.lsu.rsp_valid) >= OUTSTANDING_REQUESTS) begin
         count("every tag outstanding");
       end
       if (env.sb.freeze_cycle >= 0 && !env.sb.trap_open) count("fault freeze, trap pending");

@@ -8,6 +8,7 @@ module tb_ldst;
   localparam int LAT_MAX = 30;
   localparam int N_REGIONS = 4;
   localparam int HOLD_CYCLES = 40;
+  localparam int MEM_IN_FLIGHT = 4;  // Abiul-MXU interface, Issue and completion
 
   // OP RECORD
   class op_c;
@@ -425,7 +426,7 @@ module tb_ldst;
     end
 
     // contexts, counting a command in this cycle
-    if (ctx_free !== (live_count < N_CTX)) begin
+    if (ctx_free !== (live_count < MEM_IN_FLIGHT)) begin
       fail($sformatf("ctx_free %0d with %0d ops live", ctx_free, live_count));
     end
     if (mem_busy !== (live_count > 0))
@@ -710,7 +711,7 @@ module tb_ldst;
     if (op == null) return;
 
     // the sequencer's issue rules for memory ops
-    ok = live_count < N_CTX && (force_cmd || ctx_free) && live_tile[op.tile] == null &&
+    ok = live_count < MEM_IN_FLIGHT && (force_cmd || ctx_free) && live_tile[op.tile] == null &&
         !(op.barrier && live_count > 0);
     // A store also waits for the reads of the previous store, which can outlast
     // that store when it starts at a late row.

@@ -7,6 +7,12 @@ module tb_seq;
   localparam longint NEVER = -1000;
   localparam int LAST_STEP = STEPS - 1;
 
+  // Figures of the documents, which the checks take rather than the copies in mxu_pkg
+  localparam int MMA_TO_C_READABLE = 22;  // Abiul-MXU interface, Latency and throughput
+  localparam int ISSUE_TO_RESULT = 1;  // the same table, READC and CSRR
+  localparam int QUEUE_MICRO_OPS = 8;  // the same table
+  localparam int DRAIN_BEAT0 = 18;  // Abiul-MXU specification, Array pipeline and slots
+
   typedef enum int {
     MODEL_RUN,
     MODEL_WAIT,
@@ -267,7 +273,7 @@ module tb_seq;
   endfunction
 
   function automatic bit c_written_by(int c, longint t);
-    return t >= mma_issue[c] + SLOT_VISIBLE;
+    return t >= mma_issue[c] + MMA_TO_C_READABLE;
   endfunction
 
   function automatic bit may_issue(uop_t u, longint t, bit ctx, bit sb, bit busy);
@@ -317,10 +323,10 @@ module tb_seq;
         if (chain) begin
           count_chain++;
           for (int k = drain_plan.size() - 1; k >= 0; k--) begin
-            if (drain_plan[k].at == arr_issue + SLOT_DRAIN) drain_plan.delete(k);
+            if (drain_plan[k].at == arr_issue + DRAIN_BEAT0) drain_plan.delete(k);
           end
         end
-        drain_plan.push_back('{at: t + SLOT_DRAIN, c_tile: u.c_tile, fmt: u.fmt});
+        drain_plan.push_back('{at: t + DRAIN_BEAT0, c_tile: u.c_tile, fmt: u.fmt});
         arr_issue              = t;
         arr_is_mma             = 1;
         arr_c_tile             = u.c_tile;
@@ -340,7 +346,7 @@ module tb_seq;
         if (!tile_ok(u.tile)) count_nop++;
         else begin
           if (!tile_is_c(u.tile) && t == read_end[u.tile]) count_war_exact++;
-          if (tile_is_c(u.tile) && t == mma_issue[u.tile-TILE_C0] + SLOT_VISIBLE)
+          if (tile_is_c(u.tile) && t == mma_issue[u.tile-TILE_C0] + MMA_TO_C_READABLE)
             count_latency_exact++;
           load_pend[u.tile] = 1;
         end
@@ -352,7 +358,7 @@ module tb_seq;
           store_tile = u.tile;
           if (tile_is_c(u.tile)) begin
             count_store_c++;
-            if (t == mma_issue[u.tile-TILE_C0] + SLOT_VISIBLE) count_latency_exact++;
+            if (t == mma_issue[u.tile-TILE_C0] + MMA_TO_C_READABLE) count_latency_exact++;
             crow_issue  = t;
             crow_store  = 1;
             crow_c_tile = c_tile_t'(u.tile - TILE_C0);
@@ -371,16 +377,16 @@ module tb_seq;
         end
       end
       OP_READC: begin
-        if (t == mma_issue[u.c_tile] + SLOT_VISIBLE) count_latency_exact++;
+        if (t == mma_issue[u.c_tile] + MMA_TO_C_READABLE) count_latency_exact++;
         crow_issue  = t;
         crow_store  = 0;
         crow_c_tile = u.c_tile;
         crow_row    = u.row;
-        result_plan.push_back('{at: t + SLOT_RESULT, id: u.id, csr: 0, data: '0});
+        result_plan.push_back('{at: t + ISSUE_TO_RESULT, id: u.id, csr: 0, data: '0});
       end
       OP_CSRR: begin
         count_csrr++;
-        result_plan.push_back('{at: t + SLOT_RESULT, id: u.id, csr: 1, data: '0});
+        result_plan.push_back('{at: t + ISSUE_TO_RESULT, id: u.id, csr: 1, data: '0});
       end
       OP_ZERO, OP_CSRW: ;
       default: count_nop++;
@@ -431,7 +437,7 @@ module tb_seq;
     bit       idle_expected;
 
     idle_expected = model_idle(x);
-    if (uop_ready !== (rst_n && model_queue.size() < QUEUE_DEPTH)) fail("o_uop_ready");
+    if (uop_ready !== (rst_n && model_queue.size() < QUEUE_MICRO_OPS)) fail("o_uop_ready");
 
     expected = issue_at == x && rst_n;
     if (issued_valid !== expected)
@@ -955,7 +961,7 @@ module tb_seq;
     expected_drain = '{2, 3, 4, 6, 7, 8};
     if (drain_log.size() != expected_drain.size()) fail("chain: drain count");
     foreach (expected_drain[k]) begin
-      if (drain_log[k].at != issued_at[expected_drain[k]] + SLOT_DRAIN)
+      if (drain_log[k].at != issued_at[expected_drain[k]] + DRAIN_BEAT0)
         fail($sformatf("chain: drain of op %0d misplaced", expected_drain[k]));
     end
   endtask
@@ -971,10 +977,10 @@ module tb_seq;
     send(mma(16, 0, 6, 7, FMT_E4M3));
     send(memory(17, OP_LOAD, 8));
     wait_idle("latency");
-    expect_gap(10, 11, SLOT_VISIBLE, "READC after MMA");
-    expect_gap(12, 13, SLOT_VISIBLE, "STORE of C after MMA");
-    expect_gap(14, 15, SLOT_VISIBLE, "ZERO after MMA");
-    expect_gap(16, 17, SLOT_VISIBLE, "LOAD of C after MMA");
+    expect_gap(10, 11, MMA_TO_C_READABLE, "READC after MMA");
+    expect_gap(12, 13, MMA_TO_C_READABLE, "STORE of C after MMA");
+    expect_gap(14, 15, MMA_TO_C_READABLE, "ZERO after MMA");
+    expect_gap(16, 17, MMA_TO_C_READABLE, "LOAD of C after MMA");
   endtask
 
   task automatic test_load_war();
@@ -1004,7 +1010,7 @@ module tb_seq;
     if (issued_at[31] <= cpl_at[30]) fail("order: STORE passed an older LOAD");
     if (issued_at[32] <= cpl_at[31]) fail("order: LOAD passed an older STORE");
     if (issued_at[33] >= cpl_at[32]) fail("order: MMA did not pass a pending LOAD");
-    if (issued_at[34] <= cpl_at[32] || issued_at[34] < issued_at[33] + SLOT_VISIBLE)
+    if (issued_at[34] <= cpl_at[32] || issued_at[34] < issued_at[33] + MMA_TO_C_READABLE)
       fail("order: STORE of C too early");
   endtask
 
@@ -1027,7 +1033,7 @@ module tb_seq;
     wait_idle("flush chain");
     flush_at = NEVER;
     expect_not_issued(42, "flushed chained op");
-    if (drain_log.size() != 1 || drain_log[0].at != issued_at[41] + SLOT_DRAIN)
+    if (drain_log.size() != 1 || drain_log[0].at != issued_at[41] + DRAIN_BEAT0)
       fail("flush: older op of a cancelled chain did not drain");
   endtask
 
@@ -1098,7 +1104,7 @@ module tb_seq;
     send(csr_op(68, OP_CSRR, 2));
     send(csr_op(69, OP_CSRR, 12'h123));
     wait_idle("csr");
-    expect_gap(67, 68, SLOT_VISIBLE, "CSRR after MMA");
+    expect_gap(67, 68, MMA_TO_C_READABLE, "CSRR after MMA");
     fflags_rate = 0;
     fflags_write_rate = 50;
   endtask
