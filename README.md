@@ -103,15 +103,15 @@ these three.
 
 This tree is release 1.0 of the MXU, and the VERSION field of the ID register reads 0x10. No MXU
 RTL file has changed since the release commit. Every unit of `make pnr` has a passing layout
-record of this tree (each record's check against the tree was run on it), and `make synth` and
-`make gl` passed on the release commit. The last .ci/run ran on this tree, with the attention
-engine.
+record of this tree. The last `make pnr` ran on this tree, found every record current, so it laid
+out no unit, and passed its closing `make gl`. `make synth` passed on the release commit. The last
+.ci/run ran on this tree, with the attention engine.
 
 The targets are those of the specification. Each figure names the target that measured it and
 the run in which it did. The last `.ci/run` ran `make ci`, in which `make coverage` runs the tests.
-The last `make synth` and `make gl` ran on the release commit, with VERSION 0x10, whose MXU RTL
-is that of this tree, and the last
-`make pnr` is the layout of this tree (Layout). `make model` ran on this tree.
+The last `make synth` ran on the release commit, with VERSION 0x10, whose MXU RTL is that of this
+tree. The layout records come from the layouts of this tree's units (Layout). `make model` ran on
+this tree.
 
 | figure | target | measured | measured by | run |
 |---|---|---|---|---|
@@ -127,7 +127,7 @@ is that of this tree, and the last
 | cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` | last .ci/run |
 | proof tasks and harness simulations | all pass | 26 of 26 (24 tasks, 2 harness simulations) | `make formal` | last .ci/run |
 | mutants | every row killed, at most two waived | 39 killed and 1 waived (m28, proved equivalent) of 40 rows | `make mutants` | last .ci/run |
-| .ci/run wall time, both blocks | about 30 minutes | 20 min 29 s beside `make att_synth` (18 min 34 s alone in the run before) | `.ci/run` | last .ci/run |
+| .ci/run wall time, both blocks | about 30 minutes | 29 min 11 s | `.ci/run` | last .ci/run |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` | last make synth |
 | cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops), from the run before, whose synthesized lines differ only in the VERSION constant | `make synth` | make synth before the release |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` | last make gl |
@@ -135,16 +135,14 @@ is that of this tree, and the last
 | 4x4 layout, unit by unit: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass | 9 of 9 units pass with records of this tree | `make pnr` (syn/pnr/run.sh) | layout of this tree |
 | Murphi models of the memory port | pass, every rejected rule caught | pass (31,604 and 48,957 states), 9 of 9 rejected rules caught | `make model` | last make model |
 
-That .ci/run, on a clean clone with an empty HOME, printed 288 passed, 0 failed. The MXU's share
-is 192: lint, elab, the line and branch check, the cover point check, 122 test runs, 26 proof
-items and 40 mutants. The attention engine's is 96: its lint and elab, 64 test runs and 30
-mutants (Attention engine). It ran on 8 cores beside `make att_synth` (two jobs) and took 20 min
-29 s. Its longest step was the MXU's full-size top-level build with coverage (741 s), which
-compiles its fast C++ at -O1 and is built before the proofs start, and the mutants of the two
-blocks took 666 s and 709 s beside it. The run before, on the tree before the walker's split
-(equivalent by a Yosys proof), ran alone and took 18 min 34 s with the same count. The checker loops of tb_arr and the row
-and column loops of tb_res are kept rolled, because unrolled they made one C++ function that took
-16 of the 17 minutes of the tb_arr build in an earlier run.
+That .ci/run, on a clean clone with an empty HOME, printed 288 passed, 0 failed. The MXU's share is
+192: lint, elab, the line and branch check, the cover point check, 122 test runs, 26 proof items and
+40 mutants. The attention engine's is 96: its lint and elab, 64 test runs and 30 mutants (Attention
+engine). It ran alone on 8 cores and took 29 min 11 s. Its longest step was the MXU's full-size
+top-level build with coverage (894 s), which compiles its fast C++ at -O1 and is built before the
+proofs start, and the mutants of the two blocks took 765 s and 870 s beside it. The checker loops of
+tb_arr and the row and column loops of tb_res are kept rolled, because unrolled they made one C++
+function that took 16 of the 17 minutes of the tb_arr build in an earlier run.
 
 `make synth` times the block with ideal clocks and no wire load, and the PE and FP lane are timed in
 their own runs and stand in the block run as timing models. Its first run on the drain design
@@ -692,7 +690,7 @@ The block has these open items. No test in the suite fails, and the known-issues
 - The formal and mutant targets have wall-clock limits (1,200 s an array proof task, 900 s a
   sequencer proof task and 480 s a mutant run), so on a machine busy with other jobs they can fail
   a run that passes alone. In the last .ci/run the slowest proof tasks (drain0 and drain1) took
-  399 s and 398 s.
+  308 s and 302 s.
 - STATUS read through a CSRR always shows busy set and freeze clear, because a CSRR waits for every
   older op and is in flight itself (Registers in the interface document). Only its queue count
   carries information, and there is no other way to read the register.
