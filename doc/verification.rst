@@ -174,12 +174,11 @@ The block ``c_clean`` holds faults and flushes at zero, and the fault and reset 
 Checks made in every test
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures in these checks are constants of ``mxu_tb_pkg`` taken from the interface document
+The figures in these checks are constants of ``mxu_spec_pkg`` taken from the interface document
 (22 cycles from an MMA to a readable C, the result in t+1, 8 queued ops, four LOADs and STOREs in
 flight and 32 outstanding requests), and the tests that aim at a drain beat take t+18 from the slot
 table of the specification. No check reads these figures from the RTL packages, so a design that
-moves one of them fails. ``tb_seq`` and ``tb_ldst`` hold their own copies of the figures that they
-check.
+moves one of them fails. ``tb_seq`` and ``tb_ldst`` take the same package.
 
 .. list-table::
    :header-rows: 1

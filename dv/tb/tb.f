@@ -7,6 +7,7 @@ dv/tb/mxu_ref_model.sv
 dv/tb/mxu_tb_if.sv
 dv/tb/mxu_tb_gate_if.sv
 dv/tb/mxu_tb_reg_probe.sv
+dv/tb/mxu_spec_pkg.sv
 dv/tb/mxu_tb_pkg.sv
 dv/tb/mxu_tb_cases_pkg.sv
 dv/tb/mxu_tb_tests_pkg.sv

@@ -1,1 +1,2 @@
+dv/tb/mxu_spec_pkg.sv
 dv/unit/ldst/tb_ldst.sv

@@ -1,5 +1,6 @@
 module tb_ldst;
   import mxu_pkg::*;
+  import mxu_spec_pkg::*;
 
   localparam int SLICE_BITS = LANES * 8;
   localparam int MAX_CYCLES = 400_000;
@@ -8,7 +9,6 @@ module tb_ldst;
   localparam int LAT_MAX = 30;
   localparam int N_REGIONS = 4;
   localparam int HOLD_CYCLES = 40;
-  localparam int MEM_IN_FLIGHT = 4;  // Abiul-MXU interface, Issue and completion
 
   // OP RECORD
   class op_c;

@@ -1,17 +1,12 @@
 // Unit testbench of the sequencer with the CSR block, an LSU stand-in and a reference of the issue rules.
 module tb_seq;
   import mxu_pkg::*;
+  import mxu_spec_pkg::*;
 
   localparam longint MAX_CYCLES = 80000;
   localparam int STALL_LIMIT = 800;
   localparam longint NEVER = -1000;
   localparam int LAST_STEP = STEPS - 1;
-
-  // Figures of the documents, which the checks take rather than the copies in mxu_pkg
-  localparam int MMA_TO_C_READABLE = 22;  // Abiul-MXU interface, Latency and throughput
-  localparam int ISSUE_TO_RESULT = 1;  // the same table, READC and CSRR
-  localparam int QUEUE_MICRO_OPS = 8;  // the same table
-  localparam int DRAIN_BEAT0 = 18;  // Abiul-MXU specification, Array pipeline and slots
 
   typedef enum int {
     MODEL_RUN,
