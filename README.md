@@ -105,7 +105,8 @@ This tree is release 1.0 of the MXU, and the VERSION field of the ID register re
 RTL file has changed since the release commit. Every unit of `make pnr` has a passing layout
 record of this tree. The last `make pnr` ran on this tree, found every record current, so it laid
 out no unit, and passed its closing `make gl`. `make synth` passed on the release commit. The last
-.ci/run ran on this tree, with the attention engine.
+.ci/run ran on this tree with the attention engine, before the MXU testbench's figures of the
+documents moved into one package (mxu_spec_pkg), after which `make test` passed all 122 runs.
 
 The targets are those of the specification. Each figure names the target that measured it and
 the run in which it did. The last `.ci/run` ran `make ci`, in which `make coverage` runs the tests.
