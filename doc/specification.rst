@@ -266,7 +266,8 @@ it during resolve, so the one carry-propagate add sees C and the carry-save pair
   drain. Signedness may differ between the two.
 - Every other MMA drains at its t+18: an FP op, an INT op with no continuing op, and the last op
   of a chain. A chain never outlives the back-to-back run.
-- An MMA is complete at its t+21, or at its last step when a chained op continues it.
+- An MMA that drains writes C back by the end of its t+21. Every MMA, chained or not, is complete
+  in its t+22.
 
 Issue rules
 -----------
