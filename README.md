@@ -105,8 +105,7 @@ This tree is release 1.0 of the MXU, and the VERSION field of the ID register re
 RTL file has changed since the release commit. Every unit of `make pnr` has a passing layout
 record of this tree. The last `make pnr` ran on this tree, found every record current, so it laid
 out no unit, and passed its closing `make gl`. `make synth` passed on the release commit. The last
-.ci/run ran on this tree with the attention engine, before the MXU testbench's figures of the
-documents moved into one package (mxu_spec_pkg), after which `make test` passed all 122 runs.
+.ci/run ran on this tree with the attention engine, before this README took its figures.
 
 The targets are those of the specification. Each figure names the target that measured it and
 the run in which it did. The last `.ci/run` ran `make ci`, in which `make coverage` runs the tests.
@@ -128,7 +127,7 @@ this tree.
 | cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` | last .ci/run |
 | proof tasks and harness simulations | all pass | 26 of 26 (24 tasks, 2 harness simulations) | `make formal` | last .ci/run |
 | mutants | every row killed, at most two waived | 39 killed and 1 waived (m28, proved equivalent) of 40 rows | `make mutants` | last .ci/run |
-| .ci/run wall time, both blocks | about 30 minutes | 29 min 11 s | `.ci/run` | last .ci/run |
+| .ci/run wall time, both blocks | about 30 minutes | 16 min 23 s | `.ci/run` | last .ci/run |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` | last make synth |
 | cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops), from the run before, whose synthesized lines differ only in the VERSION constant | `make synth` | make synth before the release |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` | last make gl |
@@ -139,9 +138,9 @@ this tree.
 That .ci/run, on a clean clone with an empty HOME, printed 288 passed, 0 failed. The MXU's share is
 192: lint, elab, the line and branch check, the cover point check, 122 test runs, 26 proof items and
 40 mutants. The attention engine's is 96: its lint and elab, 64 test runs and 30 mutants (Attention
-engine). It ran alone on 8 cores and took 29 min 11 s. Its longest step was the MXU's full-size
-top-level build with coverage (894 s), which compiles its fast C++ at -O1 and is built before the
-proofs start, and the mutants of the two blocks took 765 s and 870 s beside it. The checker loops of
+engine). It ran alone on 8 cores and took 16 min 23 s. Its longest step was the MXU's full-size
+top-level build with coverage (536 s), which compiles its fast C++ at -O1 and is built before the
+proofs start, and the mutants of the two blocks took 455 s and 517 s beside it. The checker loops of
 tb_arr and the row and column loops of tb_res are kept rolled, because unrolled they made one C++
 function that took 16 of the 17 minutes of the tb_arr build in an earlier run.
 
