@@ -58,17 +58,49 @@ foreach net [$block getNets] {
 puts $out "unrouted $unrouted"
 
 # PORT DELAYS
-# Every data port must take an input or output delay from the block SDC.
+# Every data port must take an input or output delay from the block SDC, with both a minimum
+# and a maximum. The written constraints give each port its own lines, and a line without
+# -min or -max sets both.
 set ports_file $::env(REPORTS_DIR)/7_port_delays.txt
 check_setup -verbose -no_input_delay -no_output_delay > $ports_file
-set undelayed 0
+set undelayed_names {}
 set ports [open $ports_file]
 foreach line [split [read $ports] "\n"] {
   if { [string match "  *" $line] } {
-    incr undelayed
+    lappend undelayed_names [string trim $line]
   }
 }
 close $ports
+
+set sdc_file $::env(REPORTS_DIR)/7_port_delays.sdc
+write_sdc $sdc_file
+set bounds [dict create]
+set sdc [open $sdc_file]
+foreach line [split [read $sdc] "\n"] {
+  if { ![regexp {^set_(input|output)_delay .*\[get_ports \{([^\}]+)\}\]$} $line -> kind names] } {
+    continue
+  }
+  set flags [regexp -all -inline -- {-min|-max} $line]
+  if { $flags eq {} } {
+    set flags {-min -max}
+  }
+  foreach name $names {
+    foreach flag $flags {
+      dict set bounds $name $flag 1
+    }
+  }
+}
+close $sdc
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  set name [get_full_name $port]
+  if { ![dict exists $bounds $name -min] || ![dict exists $bounds $name -max] } {
+    lappend undelayed_names $name
+  }
+}
+set undelayed [llength [lsort -unique $undelayed_names]]
+if { $undelayed > 0 } {
+  puts "signoff: ports without a minimum or maximum delay: [lrange [lsort -unique $undelayed_names] 0 9]"
+}
 puts $out "undelayed_ports $undelayed"
 close $out
 
