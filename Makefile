@@ -80,12 +80,16 @@ formal:
 	+bash dv/formal/run.sh $(BUILD)/formal $(PROOFS)
 
 # SYNTHESIS AND TIMING
-# Full size, ASAP7 slow corner, before placement.
+# Both blocks at full size, ASAP7 slow corner, before placement. The engine runs even when
+# the MXU's run fails, and the target fails when either does.
 SYNTH_JOBS ?= 4
 synth:
-	bash syn/synth/run.sh $(BUILD)/synth/run $(SYNTH_JOBS)
+	@mkdir -p $(BUILD)/synth && rm -f $(BUILD)/synth/failed
+	bash syn/synth/run.sh $(BUILD)/synth/run $(SYNTH_JOBS) || echo mxu >> $(BUILD)/synth/failed
+	$(MAKE) --no-print-directory att_synth || echo att >> $(BUILD)/synth/failed
+	@if [ -e $(BUILD)/synth/failed ]; then echo "synth: failed: $$(cat $(BUILD)/synth/failed)"; exit 1; fi
 
-# The attention engine at 2.5 ns, with the score cell and the PV lane timed alone.
+# The attention engine alone, with the score cell and the PV lane timed alone.
 att_synth:
 	BLOCK=att bash syn/synth/run.sh $(BUILD)/synth/att $(SYNTH_JOBS)
 
@@ -98,16 +102,21 @@ gl:
 	bash syn/gl/run.sh $(BUILD)/gl/size_$(GL_SIZE) $(GL_SIZE) "$(GL_STEPS)"
 
 # LAYOUT
-# Unit by unit at a 4x4 array, PNR_JOBS units at once with MXU_CORES cores each: the
-# longest first, and each leaf ahead of the unit that places it. A unit whose record in
-# syn/pnr/records matches the tree is not laid out again, and the target fails unless every
-# unit has a passing record that matches.
+# Both blocks unit by unit, the MXU at a 4x4 array and the engine at full size, PNR_JOBS
+# units at once with MXU_CORES cores each and within the memory that syn/pnr/run.sh allows:
+# the longest first, each leaf ahead of the unit that places it, and the engine's two
+# largest parents last. Every unit is laid out again, and the target fails unless every unit
+# passes and has a passing record of the tree. make gl runs after the layouts whatever their
+# result, and its failure fails the target too.
 PNR_UNITS ?= mxu_ldst:4 mxu_pe:4 mxu_res_lane:4 mxu_arr:4 mxu_res:4 mxu_unpk:4 mxu_seq:4 \
-  mxu_trf:4 mxu_csr:4
+  mxu_trf:4 mxu_csr:4 mxu_att_pv_lane mxu_att_out_lane mxu_att_qk_cell mxu_att_smx mxu_att_mem \
+  mxu_att_walk mxu_att_kvb mxu_att_cmd mxu_att_csr mxu_att_out mxu_att_pv mxu_att_qk
 PNR_JOBS ?= 3
 pnr:
-	PNR_JOBS=$(PNR_JOBS) bash syn/pnr/run.sh $(BUILD)/pnr $(PNR_UNITS)
-	$(MAKE) gl
+	@mkdir -p $(BUILD)/pnr && rm -f $(BUILD)/pnr/failed
+	PNR_JOBS=$(PNR_JOBS) bash syn/pnr/run.sh $(BUILD)/pnr $(PNR_UNITS) || echo layout >> $(BUILD)/pnr/failed
+	$(MAKE) --no-print-directory gl || echo gl >> $(BUILD)/pnr/failed
+	@if [ -e $(BUILD)/pnr/failed ]; then echo "pnr: failed: $$(cat $(BUILD)/pnr/failed)"; exit 1; fi
 
 # FULL-SIZE ARRAY
 # mxu_arr at 16x16 through global routing, for its wire figures. It takes the mxu_pe

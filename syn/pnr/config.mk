@@ -4,10 +4,16 @@ MXU_UNIT ?= mxu_csr
 MXU_SIZE ?= 4
 MXU_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/../..)
 
+# BLOCK
+# The attention engine's units (mxu_att_*) take the engine's file list and constraints, and
+# are laid out at full size.
+MXU_BLOCK := $(if $(filter mxu_att_%,$(MXU_UNIT)),att,mxu)
+MXU_LEAF_UNITS := mxu_pe mxu_res_lane mxu_att_qk_cell mxu_att_pv_lane mxu_att_out_lane
+
 export PLATFORM         = asap7
 export DESIGN_NAME      = $(MXU_UNIT)
-# The leaves take no size, so their runs are named by the unit alone.
-ifneq ($(filter $(MXU_UNIT),mxu_pe mxu_res_lane),)
+# The leaves and the engine's units take no size, so their runs are named by the unit alone.
+ifneq ($(filter $(MXU_UNIT),$(MXU_LEAF_UNITS)),)
   export DESIGN_NICKNAME = $(MXU_UNIT)
   # A leaf routes no signal above M4, so its abstract leaves M5 to M7 to the parent. The
   # clock also takes M3, because M4 alone runs in one direction only. The top and bottom
@@ -16,6 +22,8 @@ ifneq ($(filter $(MXU_UNIT),mxu_pe mxu_res_lane),)
   export MIN_CLK_ROUTING_LAYER = M3
   export IO_PLACER_V           = M3
   export PDN_TCL               = $(MXU_ROOT)/syn/pnr/pdn_leaf.tcl
+else ifeq ($(MXU_BLOCK),att)
+  export DESIGN_NICKNAME = $(MXU_UNIT)
 else
   export DESIGN_NICKNAME = $(MXU_UNIT)_$(MXU_SIZE)
 endif
@@ -24,10 +32,16 @@ endif
 # The synthesis file list, with the RAM and clock-gate wrappers that map onto ASAP7 cells.
 # A unit reads only the files under its own top (slang trims the rest), so that a change to
 # another unit leaves its layout record current.
-MXU_SOURCES := $(shell cd $(MXU_ROOT) && \
-  awk '/^-f /{ while ((getline line < $$2) > 0) print line; next } { print }' syn/synth/mxu_syn.f | \
-  grep -vx -e rtl/mxu_ram_1r1w.sv -e rtl/mxu_clkgate.sv)
-export SDC_FILE         = $(MXU_ROOT)/syn/mxu.sdc
+ifeq ($(MXU_BLOCK),att)
+  MXU_SOURCES := $(shell cd $(MXU_ROOT) && sed -e 's|^rtl/mxu_ram_1r1w.sv$$|syn/synth/mxu_ram_1r1w.sv|' \
+    -e 's|^rtl/mxu_clkgate.sv$$|syn/synth/mxu_clkgate.sv|' rtl/mxu_att.f)
+  export SDC_FILE = $(MXU_ROOT)/syn/mxu_att.sdc
+else
+  MXU_SOURCES := $(shell cd $(MXU_ROOT) && \
+    awk '/^-f /{ while ((getline line < $$2) > 0) print line; next } { print }' syn/synth/mxu_syn.f | \
+    grep -vx -e rtl/mxu_ram_1r1w.sv -e rtl/mxu_clkgate.sv)
+  export SDC_FILE = $(MXU_ROOT)/syn/mxu.sdc
+endif
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
@@ -63,10 +77,10 @@ endif
 
 # FLOORPLAN AND PLACEMENT
 # A leaf has three signal layers, so its cells are spread thinner.
-MXU_UTILIZATION_mxu_pe       = 35
-MXU_UTILIZATION_mxu_res_lane = 35
-MXU_DENSITY_mxu_pe           = 0.45
-MXU_DENSITY_mxu_res_lane     = 0.45
+ifneq ($(filter $(MXU_UNIT),$(MXU_LEAF_UNITS)),)
+  MXU_UTILIZATION_$(MXU_UNIT) = 35
+  MXU_DENSITY_$(MXU_UNIT)     = 0.45
+endif
 # mxu_arr and mxu_res take their die from their grid of leaves (LEAF GRID below).
 ifeq ($(filter $(MXU_UNIT),mxu_arr mxu_res),)
   export CORE_UTILIZATION ?= $(or $(MXU_UTILIZATION_$(MXU_UNIT)),40)
@@ -97,14 +111,23 @@ export POST_CTS_TCL           = $(MXU_ROOT)/syn/pnr/port_latency.tcl
 # The input tiles sit in register-file macros, and the repeated leaves come in as the
 # abstracts of their own runs under MXU_MACRO_HOME.
 MXU_MACRO_HOME ?= $(MXU_ROOT)/build/pnr
-MXU_LEAVES_mxu_arr = mxu_pe
-MXU_LEAVES_mxu_res = mxu_res_lane
+MXU_LEAVES_mxu_arr     = mxu_pe
+MXU_LEAVES_mxu_res     = mxu_res_lane
+MXU_LEAVES_mxu_att_qk  = mxu_att_qk_cell
+MXU_LEAVES_mxu_att_pv  = mxu_att_pv_lane
+MXU_LEAVES_mxu_att_out = mxu_att_out_lane
 MXU_LEAVES := $(MXU_LEAVES_$(MXU_UNIT))
-MXU_LEAF_FILES_mxu_pe       = rtl/mxu_fpal.sv rtl/mxu_pe.sv
-MXU_LEAF_FILES_mxu_res_lane = rtl/mxu_res_lane.sv
+MXU_LEAF_FILES_mxu_pe           = rtl/mxu_fpal.sv rtl/mxu_pe.sv
+MXU_LEAF_FILES_mxu_res_lane     = rtl/mxu_res_lane.sv
+MXU_LEAF_FILES_mxu_att_qk_cell  = rtl/mxu_att_qk_cell.sv
+MXU_LEAF_FILES_mxu_att_pv_lane  = rtl/mxu_att_pv_lane.sv
+MXU_LEAF_FILES_mxu_att_out_lane = rtl/mxu_att_out_lane.sv
 
-ifeq ($(MXU_UNIT),mxu_trf)
-  MXU_RAMS := fakeregfile_32x46 fakeregfile_128x64
+MXU_RAMS_mxu_trf     = fakeregfile_32x46 fakeregfile_128x64
+MXU_RAMS_mxu_att_kvb = fakeregfile_128x64
+MXU_RAMS_mxu_att_pv  = fakeregfile_128x64
+MXU_RAMS := $(MXU_RAMS_$(MXU_UNIT))
+ifneq ($(MXU_RAMS),)
   export ADDITIONAL_LEFS += $(foreach ram,$(MXU_RAMS),$(PLATFORM_DIR)/lef/$(ram).lef)
   export ADDITIONAL_LIBS += $(foreach ram,$(MXU_RAMS),$(PLATFORM_DIR)/lib/NLDM/$(ram).lib)
 endif

@@ -49,7 +49,7 @@ done
 # config leaves unset, such as the metrics rules) is no input, and neither are the run outputs
 # under build/. A file of the flow itself is covered by the flow lines below.
 mapfile -t names < <(echo "$flow_variables")
-variables=(MAKEFILE_LIST MXU_UNIT_INCLUDES "${names[@]}" OPENROAD_EXE YOSYS_EXE)
+variables=(MAKEFILE_LIST MXU_UNIT_INCLUDES MXU_LEAVES "${names[@]}" OPENROAD_EXE YOSYS_EXE)
 printed=$(env -u MAKEFLAGS make -s -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/pnr/config.mk" \
   MXU_UNIT="$unit" MXU_SIZE="$size" "${variables[@]/#/print-}" 2>&1) ||
   fail "the config of $unit does not load"
@@ -81,11 +81,7 @@ done
 
 # LEAF
 # A parent places the leaf's abstract, so it depends on every input of the leaf.
-case $unit in
-  mxu_arr) leaf=mxu_pe ;;
-  mxu_res) leaf=mxu_res_lane ;;
-  *) leaf="" ;;
-esac
+leaf=$(value MXU_LEAVES)
 if [[ -n $leaf ]]; then
   leaf_inputs=$(bash "$0" "$leaf" "$size") || fail "no input list for $leaf"
   leaf_digest=$(sha256sum <<<"$leaf_inputs")

@@ -10,12 +10,24 @@ flow_make() {
     MXU_UNIT="$unit" MXU_SIZE="$size" MXU_MACRO_HOME="$out" MXU_CORES="${MXU_CORES:-4}" "$@"
 }
 
+# UNIT NAMES
+# A unit is given with its array size, as mxu_seq:4, or alone for the engine's units, which
+# take the config's default size.
+size_of() {
+  if [[ $1 == *:* ]]; then
+    echo "${1#*:}"
+  else
+    echo 4
+  fi
+}
+
+# The leaves and the engine's units are laid out at one size and named by the unit alone.
 is_leaf() {
-  [[ $1 == mxu_pe || $1 == mxu_res_lane ]]
+  [[ " mxu_pe mxu_res_lane mxu_att_qk_cell mxu_att_pv_lane mxu_att_out_lane " == *" $1 "* ]]
 }
 
 run_name() {
-  if is_leaf "$1"; then
+  if is_leaf "$1" || [[ $1 == mxu_att_* ]]; then
     echo "$1"
   else
     echo "${1}_$2"
@@ -26,8 +38,38 @@ leaf_of() {
   case $1 in
     mxu_arr) echo mxu_pe ;;
     mxu_res) echo mxu_res_lane ;;
+    mxu_att_qk) echo mxu_att_qk_cell ;;
+    mxu_att_pv) echo mxu_att_pv_lane ;;
+    mxu_att_out) echo mxu_att_out_lane ;;
   esac
 }
+
+# MEMORY
+# The peak of a run, in GB, is set by its detailed routing. The figures are the peaks seen
+# in earlier runs, rounded up, or estimates from the cell count for the engine's units, and
+# 4 GB for a unit below that. Units start only
+# while the sum of the runs in flight stays within PNR_MEMORY (the machine's memory less
+# 3 GB by default), and a unit above that runs alone.
+memory_of() {
+  case $1 in
+    mxu_arr_[0-9]*) echo 13 ;;
+    mxu_res_[0-9]*) echo 12 ;;
+    mxu_ldst_[0-9]*) echo 11 ;;
+    mxu_trf_[0-9]*) echo 6 ;;
+    mxu_att_qk) echo 22 ;;
+    mxu_att_pv) echo 20 ;;
+    mxu_att_smx | mxu_att_out) echo 14 ;;
+    mxu_att_mem) echo 10 ;;
+    mxu_att_walk | mxu_att_kvb) echo 8 ;;
+    mxu_att_pv_lane) echo 6 ;;
+    *) echo 4 ;;
+  esac
+}
+memory_max=${PNR_MEMORY:-$(awk '/^MemTotal:/ { print int($2 / 1048576) - 3 }' /proc/meminfo)}
+if ! [[ $memory_max =~ ^[0-9]+$ ]]; then
+  echo "pnr: PNR_MEMORY must be a whole number of GB, not '$memory_max'" >&2
+  exit 2
+fi
 
 digest_file() {
   sha256sum < "$1" 2>/dev/null | cut -d ' ' -f 1
@@ -45,6 +87,7 @@ run_unit() {
   exec 9> "$out/$name.lock"
   if ! flock -n 9; then
     echo "pnr: $name is being laid out by another call into $out"
+    touch "$out/$name.refused.$call"
     return
   fi
   rm -rf "$work"
@@ -88,10 +131,14 @@ run_unit() {
       > "$work/signoff.log" 2>&1 &&
     { ! is_leaf "$unit" || flow_make generate_abstract > "$work/abstract.log" 2>&1; }; then
     echo "pnr: $name finished $(date '+%T')"
-    echo passed > "$work/status"
-    # The record is written as soon as the unit ends, so that a call cut short keeps it.
-    python3 syn/pnr/report.py --record "$out" "$name" > "$work/record.md" ||
+    # The record is written as soon as the unit ends, so that a call cut short keeps it. A
+    # unit that misses a criterion gets no record and fails.
+    if python3 syn/pnr/report.py --record "$out" "$name" > "$work/record.md"; then
+      echo passed > "$work/status"
+    else
       echo "pnr: $name missed a criterion, no record"
+      echo failed > "$work/status"
+    fi
     # Figures beside the record: the worst hold after each stage, and the array's paths.
     for stage in cts grt final; do
       flow_make run RUN_SCRIPT="$src/syn/pnr/stage_hold.tcl" RUN_LOG_NAME_STEM="8_hold_$stage" \
@@ -112,74 +159,60 @@ run_unit() {
   fi
 }
 
-# CURRENT RECORDS
-# A unit whose record in syn/pnr/records passes report.py --check against the tree is not
-# laid out again, unless PNR_STOP asks for a partial run. A parent that runs needs the
-# abstract of a passed run of its leaf on the same inputs, so its leaf runs again when the
-# output folder has none.
-declare -A digest_of
-declare -A run_of
+# INPUT LISTS
+# Every unit named is laid out. A unit without an input list stops the call before any run.
 for spec in "$@"; do
   unit=${spec%%:*}
-  size=${spec#*:}
-  name=$(run_name "$unit" "$size")
-  if ! inputs=$(bash syn/pnr/digest.sh "$unit" "$size"); then
-    echo "pnr: no input list for $name" >&2
+  if ! bash syn/pnr/digest.sh "$unit" "$(size_of "$spec")" > /dev/null; then
+    echo "pnr: no input list for $(run_name "$unit" "$(size_of "$spec")")" >&2
     exit 2
-  fi
-  digest_of[$name]=$(sha256sum <<<"$inputs" | cut -d ' ' -f 1)
-  run_of[$name]=1
-  if [[ -z ${PNR_STOP:-} ]] &&
-    python3 syn/pnr/report.py --check "$name" --inputs <(printf '%s\n' "$inputs") > /dev/null; then
-    run_of[$name]=0
-  fi
-done
-for spec in "$@"; do
-  unit=${spec%%:*}
-  name=$(run_name "$unit" "${spec#*:}")
-  leaf=$(leaf_of "$unit")
-  if [[ -n $leaf && ${run_of[$name]} == 1 && ${run_of[$leaf]:-} == 0 ]]; then
-    if [[ $(cat "$out/$leaf/status" 2>/dev/null) != passed ||
-      $(digest_file "$out/$leaf/inputs.txt") != "${digest_of[$leaf]}" ]]; then
-      run_of[$leaf]=1
-    fi
   fi
 done
 
 # UNITS
-# Each argument is a unit with its array size, for example mxu_seq:4, and up to PNR_JOBS
-# units run at once in the order given. A unit that places a leaf as a macro starts after
-# the run of that leaf has ended. A leaf left out of the list is taken from its last run,
-# which must have the leaf inputs of the tree.
+# Up to PNR_JOBS units run at once in the order given, within the memory above. A unit that places a leaf
+# as a macro starts after the run of that leaf has ended. A leaf left out of the list is
+# taken from its last run, which must have the leaf inputs of the tree.
+call=$$
 declare -A pid_of
+declare -A memory_at
 names=""
-ran=""
 for spec in "$@"; do
   unit=${spec%%:*}
-  size=${spec#*:}
+  size=$(size_of "$spec")
   name=$(run_name "$unit" "$size")
   names+=" $name"
-  if [[ ${run_of[$name]} == 0 ]]; then
-    echo "pnr: $name has a current record, not run"
-    continue
-  fi
-  ran+=" $name"
   leaf=$(leaf_of "$unit")
   if [[ -n $leaf && -n ${pid_of[$leaf]:-} ]]; then
     wait "${pid_of[$leaf]}"
   fi
-  while (($(jobs -rp | wc -l) >= jobs_max)); do
+  need=$(memory_of "$name")
+  while :; do
+    in_flight=0
+    used=0
+    for pid in "${!memory_at[@]}"; do
+      if kill -0 "$pid" 2> /dev/null; then
+        in_flight=$((in_flight + 1))
+        used=$((used + memory_at[$pid]))
+      else
+        unset "memory_at[$pid]"
+      fi
+    done
+    if ((in_flight == 0 || (in_flight < jobs_max && used + need <= memory_max))); then
+      break
+    fi
     wait -n
   done
   run_unit "$unit" "$size" &
   pid_of[$name]=$!
+  memory_at[$!]=$need
 done
 wait
 
 # FIGURES
 if [[ -n ${PNR_STOP:-} ]]; then
   status=0
-  for name in $ran; do
+  for name in $names; do
     if is_leaf "$name"; then
       [[ $(cat "$out/$name/status" 2>/dev/null) == passed ]] || status=1
     else
@@ -189,19 +222,22 @@ if [[ -n ${PNR_STOP:-} ]]; then
   done
   exit $status
 fi
-# Every unit named must have a passing record with the tree's digest.
+# Every unit named must have passed in this call and have a passing record with the tree's
+# digest.
 failed=""
-for name in $ran; do
-  if ! flock -n "$out/$name.lock" true; then
-    echo "pnr: $name is still being laid out by another call"
+for name in $names; do
+  if [[ -e $out/$name.refused.$call ]] || ! flock -n "$out/$name.lock" true; then
+    echo "pnr: $name was laid out by another call"
+    rm -f "$out/$name.refused.$call"
     failed+=" $name"
     continue
   fi
   [[ $(cat "$out/$name/status" 2>/dev/null) == passed ]] || failed+=" $name"
 done
-[ -z "$failed" ] || echo "pnr: flow failed for$failed"
-if [[ -n $ran ]]; then
-  python3 syn/pnr/report.py "$out" $ran | tee "$out/runs.$$.md"
-fi
+[ -z "$failed" ] || echo "pnr: flow failed or missed a criterion for$failed"
+python3 syn/pnr/report.py "$out" $names | tee "$out/runs.$$.md"
+status=${PIPESTATUS[0]}
 python3 syn/pnr/report.py --check $names | tee "$out/report.$$.md"
-exit "${PIPESTATUS[0]}"
+((PIPESTATUS[0] == 0)) || status=1
+[ -z "$failed" ] || status=1
+exit "$status"
