@@ -5,6 +5,7 @@ out=$(realpath -m "$1")
 shift
 mkdir -p "$out"
 jobs_max=${PNR_JOBS:-1}
+call=$$
 flow_make() {
   make -C "$FLOW_HOME" DESIGN_CONFIG="$src/syn/pnr/config.mk" WORK_HOME="$work" \
     MXU_UNIT="$unit" MXU_SIZE="$size" MXU_MACRO_HOME="$out" MXU_CORES="${MXU_CORES:-4}" "$@"
@@ -92,6 +93,7 @@ run_unit() {
   fi
   rm -rf "$work"
   mkdir -p "$src"
+  echo "$call" > "$work/call"
   cp -r rtl syn "$src/"
   git log -1 --format='%H' > "$work/snapshot.txt" 2>/dev/null || true
   git status --short rtl syn >> "$work/snapshot.txt" 2>/dev/null || true
@@ -161,8 +163,17 @@ run_unit() {
 
 # INPUT LISTS
 # Every unit named is laid out. A unit without an input list stops the call before any run.
+listed=" ${*%%:*} "
 for spec in "$@"; do
   unit=${spec%%:*}
+  leaf=$(leaf_of "$unit")
+  if [[ -n $leaf ]]; then
+    before=" ${listed%% "$unit" *} "
+    if [[ $listed == *" $leaf "* && $before != *" $leaf "* ]]; then
+      echo "pnr: $leaf must come before $unit in the list" >&2
+      exit 2
+    fi
+  fi
   if ! bash syn/pnr/digest.sh "$unit" "$(size_of "$spec")" > /dev/null; then
     echo "pnr: no input list for $(run_name "$unit" "$(size_of "$spec")")" >&2
     exit 2
@@ -173,7 +184,6 @@ done
 # Up to PNR_JOBS units run at once in the order given, within the memory above. A unit that places a leaf
 # as a macro starts after the run of that leaf has ended. A leaf left out of the list is
 # taken from its last run, which must have the leaf inputs of the tree.
-call=$$
 declare -A pid_of
 declare -A memory_at
 names=""
@@ -188,10 +198,12 @@ for spec in "$@"; do
   fi
   need=$(memory_of "$name")
   while :; do
+    # Only this call's own jobs count, because the id of a unit that ended can be reused.
     in_flight=0
     used=0
+    running=" $(jobs -rp | tr '\n' ' ') "
     for pid in "${!memory_at[@]}"; do
-      if kill -0 "$pid" 2> /dev/null; then
+      if [[ $running == *" $pid "* ]]; then
         in_flight=$((in_flight + 1))
         used=$((used + memory_at[$pid]))
       else
@@ -229,6 +241,12 @@ for name in $names; do
   if [[ -e $out/$name.refused.$call ]] || ! flock -n "$out/$name.lock" true; then
     echo "pnr: $name was laid out by another call"
     rm -f "$out/$name.refused.$call"
+    failed+=" $name"
+    continue
+  fi
+  # A later call into the same folder may have laid the unit out again.
+  if [[ $(cat "$out/$name/call" 2>/dev/null) != "$call" ]]; then
+    echo "pnr: $name was laid out again by another call"
     failed+=" $name"
     continue
   fi
