@@ -12,7 +12,7 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 
 .PHONY: all ci ci_checks lint test coverage coverage_top coverage_runs elab model mutants synth \
-  formal gl pnr arr_full clean att_lint att_test att_elab att_synth att_mutants
+  formal gl pnr arr_full clean att_lint att_test att_elab att_synth att_mutants att_gl
 
 all: ci
 
@@ -101,13 +101,17 @@ GL_STEPS ?= synth sim
 gl:
 	bash syn/gl/run.sh $(BUILD)/gl/size_$(GL_SIZE) $(GL_SIZE) "$(GL_STEPS)"
 
+# The engine at full size with one two-page command, on the same steps.
+att_gl:
+	BLOCK=att bash syn/gl/run.sh $(BUILD)/gl/att "" "$(GL_STEPS)"
+
 # LAYOUT
 # Both blocks unit by unit, the MXU at a 4x4 array and the engine at full size, PNR_JOBS
 # units at once with MXU_CORES cores each and within the memory that syn/pnr/run.sh allows:
 # the longest first, each leaf ahead of the unit that places it, and the engine's two
 # largest parents last. Every unit is laid out again, and the target fails unless every unit
-# passes and has a passing record of the tree. make gl runs after the layouts whatever their
-# result, and its failure fails the target too.
+# passes and has a passing record of the tree. make gl and make att_gl run after the layouts
+# whatever their result, and their failures fail the target too.
 PNR_UNITS ?= mxu_ldst:4 mxu_pe:4 mxu_res_lane:4 mxu_arr:4 mxu_res:4 mxu_unpk:4 mxu_seq:4 \
   mxu_trf:4 mxu_csr:4 mxu_att_pv_lane mxu_att_out_lane mxu_att_qk_cell mxu_att_smx mxu_att_mem \
   mxu_att_walk mxu_att_kvb mxu_att_cmd mxu_att_csr mxu_att_out mxu_att_pv mxu_att_qk
@@ -116,6 +120,7 @@ pnr:
 	@mkdir -p $(BUILD)/pnr && rm -f $(BUILD)/pnr/failed
 	PNR_JOBS=$(PNR_JOBS) bash syn/pnr/run.sh $(BUILD)/pnr $(PNR_UNITS) || echo layout >> $(BUILD)/pnr/failed
 	$(MAKE) --no-print-directory gl || echo gl >> $(BUILD)/pnr/failed
+	$(MAKE) --no-print-directory att_gl || echo att_gl >> $(BUILD)/pnr/failed
 	@if [ -e $(BUILD)/pnr/failed ]; then echo "pnr: failed: $$(cat $(BUILD)/pnr/failed)"; exit 1; fi
 
 # FULL-SIZE ARRAY

@@ -192,10 +192,100 @@ replaced them. m22 widens a sign extension that the frame width truncates, and
 finishes while out cannot start it is never held) first survived, because tb_att_out always
 gave the reciprocals time to finish, and the bench now finishes one bank early.
 
+Gate-level check
+----------------
+
+``make att_gl`` is the engine's counterpart of ``make gl``. It runs through the same script
+(``syn/gl/run.sh`` with ``BLOCK=att``) and takes the same steps (``GL_STEPS``), with its build in
+``build/gl/att``. It is not part of CI.
+
+- Yosys reads the full-size engine with read_slang and maps it to the slow-corner RVT libraries
+  with the settings of ``make gl``. The RAM wrapper stays a black box, and the simulation puts the
+  behavioural RAM behind it.
+- The score cell, the PV lane and the output lane are kept as one module each, shared by their 128,
+  16 and 16 instances, so each is mapped once. The rest of the engine is flat.
+- Icarus runs the netlist with the platform's cell models and no delays. No flop has an initial
+  value, and the testbench drives only the ports. The behavioural RAM behind the black boxes
+  (``dv/gl/gl_ram_1r1w.sv``) starts every word as random bits, as an SRAM powers up, because the PV
+  lane reads an O accumulator word before a command first writes it (below).
+
+The testbench ``dv/gl/tb_att_gl.sv`` checks the following:
+
+- In every reset cycle, the first one before any clock edge included, ``o_cmd_ready``,
+  ``o_done_valid``, ``o_reg_ready``, ``o_reg_rvalid`` and ``o_mem_req_valid`` are low. ``o_idle``
+  is known once the reset has been clocked in.
+- Both ready outputs are high in the first cycle after reset, and those five outputs and
+  ``o_idle`` are known in every cycle after it.
+- One command runs end to end, offered in the first cycle after reset: G = 4, D = 128, E4M3 Q and
+  K, E5M2 V, FP32 output, tokens 32 to 63 on two 16-token pages, so the second block rescales the
+  first. The LSU model answers after 6 cycles in request order and holds ready low one cycle in
+  five.
+- Every request taken has known fields and a free tag, a held request does not change, and the
+  engine reads only the command's rows and writes only its O rows.
+- The done report matches in every field, every row of the command is read, and each of the 32 O
+  rows is written once and equals the reference model's row bit for bit.
+
+While they are not valid, the command, the register request and the response are driven unknown.
+The traffic loop gives up after 5,000 cycles, and the test prints one ``RESULT:`` line.
+
+The command and its expected results are in ``dv/gl/att_gl_case.txt``, which
+``dv/gl/gen_att_gl.sh`` writes. The script builds the command with the stimulus class of the
+top-level testbench and runs the reference model in Verilator, because Icarus cannot compile the
+model's classes. The file lists the command, the report, every row the command may read with its
+data, and the O rows. ``make att_gl GL_STEPS=rtl`` runs the testbench on the RTL in Verilator with
+assertions on. There the testbench also runs the reference model on the rows of the file, and it
+fails if the file differs from the model.
+
+The Icarus compile of the netlist needs about 10 GB. The simulation step stops with an error
+unless ``GL_MEM_GB`` (12 by default for the engine) are free, so that it cannot push other jobs on
+the machine out of memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+   * - cells of the netlist
+     - 1,080,496 with 64 RAM black boxes: 339,968 in the top module, and 2,518 in the score cell,
+       20,583 in the PV lane and 5,556 in the output lane
+   * - synthesis
+     - 815 s and 1.3 GB, beside layout runs
+   * - Icarus compile and run
+     - 96 s and 9.7 GB, 272 s and 4.0 GB
+   * - RTL run (``GL_STEPS=rtl``)
+     - RESULT: PASS, the command reported 395 cycles after reset
+   * - netlist run, RAM words unknown
+     - RESULT: FAIL, every O word unknown
+   * - netlist run, RAM words random
+     - not yet run
+
+In the run with unknown RAM words, the netlist left reset as the checks require, and every control output stayed known. The command
+ran as on the RTL: it was reported 395 cycles after reset, with the same 138 reads and 32 writes,
+and every field of the report matched except the overflow flag, which was unknown. Every word of
+the 32 O rows was unknown.
+
+The unknown values come from the PV lane on the command's first block. The lane reads the old
+output from its O accumulator RAM, which holds no defined value after reset, and replaces its
+significand with zero on a first block. Its exponent still sets the shift that places the old
+output in the frame, so the placed value is a zero shifted by an unknown amount, which is unknown
+both in the netlist and in four-state RTL semantics. Silicon gives zero there, and Verilator, being
+two-state, cannot show the difference. The lane's netlist alone, driven with one row of the run's
+weights and V values, gives an unknown result with an unknown old output and a known one with an
+old output of zero. A copy of the lane in which ``a_exp`` and ``a_sign`` are also zero on a first
+block gave the known result from an unknown old output. That change has not been made in the RTL,
+so the RAM words now start random, which is what silicon has.
+
+To make sure that the check can fail, we ran the RTL step on a copy of the case file with one bit
+of an expected O word flipped. It failed on the comparison with the reference model and on that
+word of the written row.
+
 Not yet done
 ------------
 
 - Line, branch and cover-point coverage of the engine is not collected. ``make coverage`` covers
   the MXU only.
 - The engine has no formal proofs.
-- No gate-level simulation and no layout of the engine has been run.
+- No layout of the engine has been run.
+- The PV lane shifts a zero old output by the exponent of an unwritten O accumulator word on a
+  command's first block, so a four-state run with unknown RAM words gives unknown O words
+  (Gate-level check).
