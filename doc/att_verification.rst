@@ -204,10 +204,8 @@ Gate-level check
   behavioural RAM behind it.
 - The score cell, the PV lane and the output lane are kept as one module each, shared by their 128,
   16 and 16 instances, so each is mapped once. The rest of the engine is flat.
-- Icarus runs the netlist with the platform's cell models and no delays. No flop has an initial
-  value, and the testbench drives only the ports. The behavioural RAM behind the black boxes
-  (``dv/gl/gl_ram_1r1w.sv``) starts every word as random bits, as an SRAM powers up, because the PV
-  lane reads an O accumulator word before a command first writes it (below).
+- Icarus runs the netlist with the platform's cell models and no delays. No flop or RAM word has
+  an initial value, and the testbench drives only the ports.
 
 The testbench ``dv/gl/tb_att_gl.sv`` checks the following:
 
@@ -254,12 +252,10 @@ the machine out of memory.
      - 96 s and 9.7 GB, 272 s and 4.0 GB
    * - RTL run (``GL_STEPS=rtl``)
      - RESULT: PASS, the command reported 395 cycles after reset
-   * - netlist run, RAM words unknown
+   * - netlist run
      - RESULT: FAIL, every O word unknown
-   * - netlist run, RAM words random
-     - not yet run
 
-In the run with unknown RAM words, the netlist left reset as the checks require, and every control output stayed known. The command
+The netlist left reset as the checks require, and every control output stayed known. The command
 ran as on the RTL: it was reported 395 cycles after reset, with the same 138 reads and 32 writes,
 and every field of the report matched except the overflow flag, which was unknown. Every word of
 the 32 O rows was unknown.
@@ -272,8 +268,10 @@ both in the netlist and in four-state RTL semantics. Silicon gives zero there, a
 two-state, cannot show the difference. The lane's netlist alone, driven with one row of the run's
 weights and V values, gives an unknown result with an unknown old output and a known one with an
 old output of zero. A copy of the lane in which ``a_exp`` and ``a_sign`` are also zero on a first
-block gave the known result from an unknown old output. That change has not been made in the RTL,
-so the RAM words now start random, which is what silicon has.
+block gave the known result from an unknown old output. That change has not been made in the RTL.
+A second run of the same netlist, with a RAM model whose words started as random bits, also gave
+unknown O words and an unknown overflow flag, so at least one more unknown source remains on the
+way to the O rows. It has not been found, and that RAM model is not kept.
 
 To make sure that the check can fail, we ran the RTL step on a copy of the case file with one bit
 of an expected O word flipped. It failed on the comparison with the reference model and on that
@@ -285,7 +283,7 @@ Not yet done
 - Line, branch and cover-point coverage of the engine is not collected. ``make coverage`` covers
   the MXU only.
 - The engine has no formal proofs.
-- No layout of the engine has been run.
-- The PV lane shifts a zero old output by the exponent of an unwritten O accumulator word on a
-  command's first block, so a four-state run with unknown RAM words gives unknown O words
-  (Gate-level check).
+- Seven of the engine's twelve units have no passing layout (Layout in the README).
+- The netlist fails the gate-level check with unknown O words. One source is that the PV lane
+  shifts a zero old output by the exponent of an unwritten O accumulator word on a command's
+  first block, and at least one more source remains (Gate-level check).

@@ -385,8 +385,7 @@ module tb_att_gl;
 `endif
 
     // RESET
-    // Only the inputs are driven. Every flop of the netlist starts unknown, and every RAM word
-    // starts random (dv/gl/gl_ram_1r1w.sv).
+    // Only the inputs are driven. Every flop and RAM word of the netlist starts unknown.
     rst_n         = 1'b0;
     cmd_valid     = 1'b0;
     cmd           = 'x;

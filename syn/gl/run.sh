@@ -25,9 +25,6 @@ if [[ $block == att ]]; then
   rtl_files=(-f rtl/mxu_att.f dv/att_tb/mxu_att_spec_pkg.sv dv/att_tb/mxu_att_ref_model.sv)
   rtl_params=()
   sim_packages=(rtl/mxu_pkg.sv rtl/mxu_att_pkg.sv)
-  # The PV lane reads the exponent of the old output from its O accumulator before the first
-  # write of a command, so the engine's RAM words start random rather than unknown.
-  sim_ram=dv/gl/gl_ram_1r1w.sv
   sim_params=()
   macro_lib=fakeregfile_128x64
   mem_gb=${GL_MEM_GB:-12}
@@ -42,7 +39,6 @@ else
   rtl_params=(-GROWS="$size")
   sim_packages=(rtl/mxu_pkg.sv)
   sim_params=(-P "tb_gl.ROWS=$size")
-  sim_ram=rtl/mxu_ram_1r1w.sv
   macro_lib=fakeregfile_32x46
   mem_gb=${GL_MEM_GB:-0}
   export GL_SIZE=$size
@@ -121,7 +117,7 @@ if [[ " $steps " == *" sim "* ]]; then
 
   /usr/bin/time -f "gl compile %e s %M KB" -o "$out/compile_time.txt" \
     iverilog -g2012 -DSYNTHESIS -s "$bench" "${sim_params[@]}" -o "$out/$bench.vvp" \
-    "${sim_packages[@]}" "$sim_ram" "$netlist" \
+    "${sim_packages[@]}" rtl/mxu_ram_1r1w.sv "$netlist" \
     "$cell_dir"/*RVT*.v "$cell_dir/empty.v" "dv/gl/$bench.sv" \
     > "$out/compile.log" 2>&1 \
     || { tail -n 20 "$out/compile.log"; echo "gl: compile failed"; exit 1; }
