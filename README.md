@@ -74,10 +74,11 @@ run, coverage check, proof task and mutant.
 | make formal | SymbiYosys proofs on reduced builds (the array at 2x2 and 1x1, the sequencer at two rows), and the same properties as concurrent assertions in Verilator |
 | make mutants | the 40 one-line RTL faults of dv/mutants/mutants.tsv against their unit tests, and the proof of the waived row |
 | make model | the three Murphi models, two of the MXU's memory port and one of the attention engine's memory protocol (needs the Debian package rumur), outside CI |
-| make synth | full-size synthesis for ASAP7 and OpenSTA at the slow corner, outside CI |
-| make pnr | routed layout unit by unit at a 4x4 array in the OpenROAD flow for ASAP7, of every unit without a current record in syn/pnr/records, then the check of every record and make gl, outside CI |
+| make synth | full-size synthesis for ASAP7 and OpenSTA at the slow corner of both blocks (the MXU's run, then make att_synth), failing when either fails, outside CI |
+| make pnr | routed layout of every unit of both blocks in the OpenROAD flow for ASAP7, the MXU at a 4x4 array and the engine at full size, then the check of every unit's record, make gl and make att_gl, outside CI |
 | make arr_full | mxu_arr at full size through global routing, with its wire figures, outside CI |
 | make gl | the 4x4 netlist from unknown state in Icarus with one INT8 tile multiply and the scan enable low, outside CI |
+| make att_gl | the attention engine's full-size netlist from unknown state in Icarus with one two-block command against the reference model, outside CI (the compile needs about 10 GB) |
 | make att_lint | Verilator -Wall and slang on the attention engine (rtl/mxu_att.f) |
 | make att_test | the engine's unit testbenches (dv/att_unit) and every top-level run of dv/att_tests/tests.list |
 | make att_elab | Yosys reads the engine and checks for latches, loops, undriven and multiply driven nets |
@@ -102,15 +103,18 @@ these three.
 ## Measured results
 
 This tree is release 1.0 of the MXU, and the VERSION field of the ID register reads 0x10. No MXU
-RTL file has changed since the release commit. Every unit of `make pnr` has a passing layout
-record of this tree. The last `make pnr` ran on this tree, found every record current, so it laid
-out no unit, and passed its closing `make gl`. `make synth` passed on the release commit. The last
-.ci/run ran on this tree with the attention engine, before this README took its figures.
+RTL file has changed since the release commit. Every MXU unit was laid out again on this tree and
+has a passing layout record of it, with the figures of its record before. `make pnr` fails,
+because seven of the attention engine's twelve units have no passing record (Layout, and Known
+issues of the engine). `make synth` passed on this tree, and so did `make gl` with the engine's
+changes to its scripts. `make att_gl` fails (Known issues of the engine). The last .ci/run ran on
+this tree before the gate-level RAM model of the engine went back to unknown words, which no CI
+target reads, and before this README took its figures.
 
 The targets are those of the specification. Each figure names the target that measured it and
 the run in which it did. The last `.ci/run` ran `make ci`, in which `make coverage` runs the tests.
-The last `make synth` ran on the release commit, with VERSION 0x10, whose MXU RTL is that of this
-tree. The layout records come from the layouts of this tree's units (Layout). `make model` ran on
+The last `make synth` ran on this tree. The layout records come from the layouts of this tree's
+units (Layout). `make model` ran on
 this tree.
 
 | figure | target | measured | measured by | run |
@@ -127,20 +131,24 @@ this tree.
 | cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` | last .ci/run |
 | proof tasks and harness simulations | all pass | 26 of 26 (24 tasks, 2 harness simulations) | `make formal` | last .ci/run |
 | mutants | every row killed, at most two waived | 39 killed and 1 waived (m28, proved equivalent) of 40 rows | `make mutants` | last .ci/run |
-| .ci/run wall time, both blocks | about 30 minutes | 16 min 23 s | `.ci/run` | last .ci/run |
+| .ci/run wall time, both blocks | about 30 minutes | 36 min 37 s beside two layouts and `make att_gl` (16 min 23 s alone on the tree before) | `.ci/run` | last .ci/run |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` | last make synth |
 | cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops), from the run before, whose synthesized lines differ only in the VERSION constant | `make synth` | make synth before the release |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` | last make gl |
 | cells, 4x4 netlist | none | 228,497 (32 RAM black boxes) | `make gl` | last make gl |
-| 4x4 layout, unit by unit: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass | 9 of 9 units pass with records of this tree | `make pnr` (syn/pnr/run.sh) | layout of this tree |
+| engine netlist from unknown state: outputs inactive in reset and known after it, one command against the reference model | pass | fail: control outputs known and the command reported 395 cycles after reset, every O word unknown | `make att_gl` | last make att_gl |
+| 4x4 layout, unit by unit: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass | 9 of 9 units pass with records of this tree | `make pnr` (syn/pnr/run.sh) | layouts of this tree |
+| engine layout at full size, unit by unit, by the same criteria | pass | fail: 5 of 12 units pass with records of this tree, mxu_att_kvb misses BC hold by 40.5 ps, and the other six have no routed layout | `make pnr` (syn/pnr/run.sh) | layouts of this tree |
 | Murphi models of the memory port | pass, every rejected rule caught | pass (31,604 and 48,957 states), 9 of 9 rejected rules caught | `make model` | last make model |
 
 That .ci/run, on a clean clone with an empty HOME, printed 288 passed, 0 failed. The MXU's share is
 192: lint, elab, the line and branch check, the cover point check, 122 test runs, 26 proof items and
 40 mutants. The attention engine's is 96: its lint and elab, 64 test runs and 30 mutants (Attention
-engine). It ran alone on 8 cores and took 16 min 23 s. Its longest step was the MXU's full-size
-top-level build with coverage (536 s), which compiles its fast C++ at -O1 and is built before the
-proofs start, and the mutants of the two blocks took 455 s and 517 s beside it. The checker loops of
+engine). It ran on 8 cores beside the detailed routing of mxu_res_4, the layout of mxu_att_pv
+and the netlist run of `make att_gl`, and took 36 min 37 s, against 16 min 23 s alone on the tree
+before. Its longest step was the MXU's full-size top-level build with coverage (1,303 s, against
+536 s alone), which compiles its fast C++ at -O1 and is built before the proofs start, and the
+mutants of the two blocks took 1,172 s and 1,266 s beside it. The checker loops of
 tb_arr and the row and column loops of tb_res are kept rolled, because unrolled they made one C++
 function that took 16 of the 17 minutes of the tb_arr build in an earlier run.
 
@@ -148,10 +156,10 @@ function that took 16 of the 17 minutes of the tb_arr build in an earlier run.
 their own runs and stand in the block run as timing models. Its first run on the drain design
 missed by 97.0 ps on the lane valid of mxu_res, one gate that drove all 128 lanes from the drain
 flop of mxu_seq. mxu_res now takes the drain a cycle early into one copy of the lane controls per
-row pair. The slack figures above are from the run on the release commit (8 min 44 s on two
-jobs beside .ci/run and a layout). They equal those of the run on the commit that added the scan
-enable (693 s), whose cell figures stand above, because the two differ only in the VERSION
-constant. The worst path of the block is still
+row pair. The slack figures above are from the `make synth` of this tree, which took 32 min 50 s
+beside layouts, the MXU's run and then the engine's `make att_synth` (Attention engine), and
+they equal those of the runs on the release commit and on the commit that added the scan enable,
+whose cell figures stand above, because the three differ at most in the VERSION constant. The worst path of the block is still
 `i_mem_req_ready` into the tag table of mxu_ldst. Without wires, the t+1 path into the operand registers has +1,457.3 ps, from the op
 register of mxu_trf through the decode of mxu_unpk to an A register of mxu_arr. The dbuf_stream figure is bounded by the port,
 because each 16-cycle MMA needs two 1 KiB tiles while the port moves 1 KiB in 16 cycles.
@@ -238,11 +246,13 @@ gave a counterexample, as did each of the engine's seven (Attention engine).
 
 ## Layout
 
-`make pnr` takes the block to routed layout in the stock OpenROAD flow for ASAP7 ($FLOW_HOME).
-The 4x4 array is past 40,000 cells, so we lay it out unit by unit from one configuration,
-syn/pnr/config.mk, which takes the unit in MXU_UNIT and the array size in MXU_SIZE. Each unit is
-timed with the block SDC (syn/mxu.sdc, as in make synth) at a 2.5 ns clock, at the slow (WC) and
-fast (BC) corners.
+`make pnr` takes both blocks to routed layout in the stock OpenROAD flow for ASAP7
+($FLOW_HOME). The MXU's 4x4 array and the attention engine are each past 40,000 cells, so we lay
+them out unit by unit from one configuration, syn/pnr/config.mk, which takes the unit in MXU_UNIT
+and the MXU's array size in MXU_SIZE. The engine has no size parameter, so its units are laid out
+at full size. Each MXU unit is timed with the block SDC (syn/mxu.sdc, as in make synth) and each
+engine unit with the engine's (syn/mxu_att.sdc, as in make att_synth), at a 2.5 ns clock, at the
+slow (WC) and fast (BC) corners.
 
 Every port delay is given against a virtual clock, port_clock, whose source latency stands for
 the insertion delay of the core's flops on the same tree (Port timing in the interface document).
@@ -272,7 +282,14 @@ with the latency, and report.py fails without them.
   (half 1 mirrored), with a 30 um band for the C tiles between the halves, and takes its pins on
   the matching edges.
 - mxu_trf places its 32 banks as fakeregfile_32x46 macros through the RAM wrapper of make synth.
-- mxu_seq, mxu_ldst, mxu_unpk and mxu_csr are laid out flat at 40% utilization, the leaves at 35%.
+- The engine's repeated leaves, mxu_att_qk_cell, mxu_att_pv_lane and mxu_att_out_lane, are laid
+  out alone with the leaf settings of mxu_pe, and the stock macro placer places their abstracts
+  in mxu_att_qk (128 cells), mxu_att_pv (16 lanes) and mxu_att_out (16 lanes) with an 8 um halo,
+  fed by the parent grid of syn/pnr/pdn_leaves.tcl. mxu_att_kvb and mxu_att_pv place their
+  buffers as fakeregfile_128x64 macros through the same RAM wrapper. The engine's other units
+  (mxu_att_cmd, mxu_att_csr, mxu_att_walk, mxu_att_mem and mxu_att_smx) are laid out flat.
+- mxu_seq, mxu_ldst, mxu_unpk, mxu_csr and the engine's flat units are laid out at 40%
+  utilization, the leaves at 35%.
 - The reset port is a false path during the floorplan repair, because its net has no buffers
   before placement. The exception is removed before the floorplan SDC is written, so every later
   stage times the reset.
@@ -287,14 +304,19 @@ with the latency, and report.py fails without them.
   part of the record.
 - The scan enable is set to 0 by case analysis in syn/mxu.sdc, so no path from it is timed
   (Port timing in the interface document).
-- `make pnr` lays out PNR_JOBS units at once (3 by default), each on at most MXU_CORES cores (4
-  by default) and from its own copy of rtl/ and syn/. The default unit list puts the longest run
-  first and each leaf before the unit that places it, which starts only when the leaf's run has
-  ended. A leaf left out of the list is taken from its last passed run in the output folder, and
-  a parent fails unless that run had the leaf inputs of the parent's copy.
+- `make pnr` lays out up to PNR_JOBS units at once (3 by default), each on at most MXU_CORES
+  cores (4 by default) and from its own copy of rtl/ and syn/. A unit starts only while the
+  memory of the units in flight, by the peak that run.sh gives each unit, stays within PNR_MEMORY
+  (the machine's memory less 3 GB by default), and a unit above it runs alone. The default unit
+  list puts the longest runs first, each leaf before the unit that places it, which starts only
+  when the leaf's run has ended, and the engine's two largest parents last. A leaf left out of
+  the list is taken from its last passed run in the output folder, and a parent fails unless that
+  run had the leaf inputs of the parent's copy. A parent listed before its leaf stops the call.
 
 A unit passes when every net is routed, the router reports no DRC violation, the worst setup and
-hold slack are 0 ps or more at WC and BC, and every data port has an input or output delay.
+hold slack are 0 ps or more at WC and BC, and every data port has both a minimum and a maximum
+input or output delay (syn/pnr/signoff.tcl reads them back from the constraints as written by
+the tool).
 syn/pnr/report.py prints the figures below from the flow's reports and fails on a missing report,
 an unparsed line or any missed criterion. The cell count and area leave out fillers and tap cells,
 the port latency is the slow-corner mean insertion delay set after clock tree synthesis (measured)
@@ -306,21 +328,22 @@ as syn/pnr/digest.sh lists them: the unit's sources and include files, syn/mxu.s
 syn/pnr/config.mk, the unit's own settings file, every hook that its config names and
 syn/pnr/signoff.tcl, the digest of the leaf's inputs for a parent, every file of the flow's
 scripts, utilities and ASAP7 platform, and the OpenROAD and Yosys programs with the slang plugin.
-The digest of the record is that of the list. `make pnr` lays out only the units whose record is
-missing, differs from the tree or fails, and then `report.py --check` checks every unit's record
-against the tree and fails on a missing record, a changed input or a missed criterion. So a
-complete `make pnr` of a tree is a passing record of every unit with that tree's inputs, over one
-call or several. digest.sh fails when a flow variable or a config setting comes from the
+The digest of the record is that of the list. `make pnr` lays out every unit it names, whatever
+its record, and a unit that misses a criterion gets no record and fails the call. Then `report.py
+--check` checks every unit's record against the tree and fails on a missing record, a changed
+input or a missed criterion. The target passes only when every unit passed in that call and every
+record matches the tree. digest.sh fails when a flow variable or a config setting comes from the
 environment or the make command line, except the unit, the size, the thread count (MXU_CORES)
 and the leaf folder. The thread count is left out of the digest, on the assumption that it does
 not change the layout (Known issues).
 
-The layout of this tree ran the script of `make pnr` (syn/pnr/run.sh) in copies of the tree,
-in calls into one output folder: mxu_pe and mxu_res_lane at MXU_CORES=3 beside mxu_csr, mxu_seq
-and mxu_unpk one after the other at MXU_CORES=2, then mxu_trf at MXU_CORES=3, then mxu_arr at
-MXU_CORES=6 and 7 (two attempts, below, the first beside the last 10 minutes of mxu_trf), then
-mxu_res at MXU_CORES=6 alone, and then mxu_ldst at MXU_CORES=4 beside the last .ci/run, `make
-synth`, `make gl` and a second layout of mxu_csr at MXU_CORES=2 with the release number.
+The layouts of this tree ran the script of `make pnr` (syn/pnr/run.sh) in copies of the tree,
+in several calls, because the machine's 24 GB hold only about two detailed routings of the larger
+units at a time. The MXU's units went into one output folder: mxu_pe and mxu_res_lane at
+MXU_CORES=3, then mxu_ldst at 3, mxu_arr and mxu_res at 4, and mxu_trf, mxu_unpk, mxu_seq and
+mxu_csr at 2 beside them. The engine's units went into another (Attention engine units, below).
+When the free memory could not take the peak of a detailed routing that was about to start, the
+router was held (SIGSTOP) until it could, which does not change a layout.
 `report.py --check` on this tree gives the table below.
 
 | unit | cells | macros | area (um2) | port latency | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | no delay | record | result |
@@ -335,16 +358,59 @@ synth`, `make gl` and a second layout of mxu_csr at MXU_CORES=2 with the release
 | mxu_ldst_4 | 30,595 | 0 | 4,246.0 | 296.7 measured | +391.0 | +82.4 | +641.7 | +0.5 | 0 | 0 | 0 | current | pass |
 | mxu_arr_4 | 8,149 | 16 | 43,199.7 | 510.3 measured | +303.3 | +71.9 | +349.2 | +36.9 | 0 | 0 | 0 | current | pass |
 
-The release number of the ID register moved from mxu_pkg into a package of its own, which only
-mxu_csr reads, so that a new release changes the layout inputs of mxu_csr alone. Every unit reads
-mxu_pkg, so every unit was laid out again. mxu_pe, mxu_res_lane, mxu_unpk_4, mxu_seq_4,
-mxu_trf_4 and mxu_ldst_4 gave the figures of the run before to the digit, because no synthesized
-line changed and the flow is repeatable, and so did mxu_csr_4 before VERSION became 0x10. With
-the release number it has 306 cells against 304. mxu_arr_4 is laid out for the first time on
-this tree, with the per-row copies of the gating enable and the scan enable. Its detailed routing
-took 20 min on seven threads in five passes (1,974, 257, 123, 3 and 0 violations), with a peak
-of 12.7 GB, and the whole unit 29 min. mxu_ldst_4 routed in 30 min on four threads beside .ci/run
-(6,311, 1,295, 957, 53, 3, 3 and 0 violations), with a peak of 10.6 GB.
+Every MXU unit gave the figures of its record before to the digit, now with the minimum and
+maximum delay check of the signoff, although mxu_ldst_4, mxu_arr_4, mxu_res_4 and mxu_trf_4 ran on
+fewer threads than before (3, 4, 4 and 2 against 4, 7, 6 and 3). The detailed routing of mxu_arr_4 took
+1 h 13 min on four threads in five passes (2,776, 257, 127, 3 and 0 violations, against 1,974
+in the first pass on seven threads), with a peak of 12.1 GB, and that of mxu_ldst_4 1 h 9 min on
+three threads (8,178, 1,295, 957, 53, 3, 3 and 0), with a peak of 10.5 GB, both beside other
+layouts.
+
+Attention engine units. The engine's units are laid out at full size, with the engine's file
+list and syn/mxu_att.sdc, in a separate output folder, mostly at MXU_CORES=2. The three leaves,
+mxu_att_csr and mxu_att_cmd passed, and mxu_att_kvb was routed and missed. `report.py --check`
+gives the first five rows below, and the run's own report the last:
+
+| unit | cells | macros | area (um2) | port latency | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | no delay | record | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| mxu_att_qk_cell | 2,685 | 0 | 379.2 | 221.0 measured | +1263.9 | +78.4 | +1543.7 | +26.8 | 0 | 0 | 0 | current | pass |
+| mxu_att_pv_lane | 20,070 | 0 | 2,604.0 | 326.0 measured | +527.5 | +55.3 | +1159.9 | +22.3 | 0 | 0 | 0 | current | pass |
+| mxu_att_out_lane | 5,424 | 0 | 670.5 | 120.0 measured | +944.7 | +100.4 | +1246.8 | +49.3 | 0 | 0 | 0 | current | pass |
+| mxu_att_csr | 1,444 | 0 | 224.6 | 126.5 measured | +1296.6 | +89.7 | +1403.7 | +52.8 | 0 | 0 | 0 | current | pass |
+| mxu_att_cmd | 8,268 | 0 | 1,207.2 | 166.8 measured | +1210.4 | +93.2 | +1396.3 | +37.1 | 0 | 0 | 0 | current | pass |
+| mxu_att_kvb | 24,289 | 32 | 11,214.5 | 318.3 measured | +213.1 | +96.8 | +907.1 | -40.5 | 0 | 0 | 0 | none | fail (BC hold) |
+
+mxu_att_kvb routed without a DRC violation but misses hold at the fast corner by 40.5 ps, so it
+has no record. The path runs from `i_kv_rsp[497]` into the write data of V bank 7's RAM macro,
+whose clock pin hangs on a 466.5 ps wire from a leaf buffer of the clock tree that also drives
+three other sinks (a slew of 1,104 ps at the pin). The repair after global routing inserted 93
+hold buffers against -312.5 ps there and stopped at -141.9 ps. Its detailed routing took 2 h 16
+min on two threads in six passes (6,317, 762, 418, 1, 1 and 0 violations), with a peak of
+12.0 GB. A clock tree that gives the macros their own buffers is the likely fix, and it has not
+been run.
+
+The other units have no detailed routing. We took four of them to global
+routing with PNR_STOP=grt, mxu_att_smx in a full run that was held before detailed routing and
+mxu_att_walk both ways, with the same figures. The array report of PNR_STOP=grt stops with an
+error outside mxu_arr, so those calls ended as failed, and the best figures below are the flow's
+own metrics after global routing and its repair (5_1_grt.json):
+
+| unit | cells | macros | die (um2) | worst setup slack | worst hold slack | overflow |
+|---|---|---|---|---|---|---|
+| mxu_att_smx | 62,448 | 0 | 20,366.7 | +746.3 ps | +19.4 ps | 0 |
+| mxu_att_out | 38,877 | 16 | 93,185.5 | +296.1 ps | -0.5 ps | 0 |
+| mxu_att_walk | 23,226 | 0 | 7,475.9 | +713.1 ps | +44.0 ps | 0 |
+| mxu_att_mem | 34,401 | 0 | 11,353.5 | +841.4 ps | +29.5 ps | 0 |
+
+mxu_att_pv reached clock tree synthesis and no further. There it has 71,343 cells and 48 macros
+on a die of 340,160 um2, which its 8 um leaf halos and the 40% utilization set, and its worst slack is -1,610.6 ps for setup and -1,841.8 ps for hold, before any
+repair or routing (4_1_cts.json).
+
+mxu_att_qk was not laid out. Its own logic is 173,524 cells beside its 128 score cells in make
+att_synth, against the 62,448 cells of the flat mxu_att_smx, which by the peaks above (10.5 GB for
+the 30,595 cells of mxu_ldst_4, 12.0 GB for the 24,289 of mxu_att_kvb) would need about 20 GB in
+detailed routing alone. Its best figure is that of make att_synth before placement,
++591.5 ps on its worst path.
 
 Hold at the fast corner. Every port delay refers to the port clock, whose latency is the unit's
 mean insertion delay, measured by syn/pnr/port_latency.tcl right after clock tree synthesis on
@@ -589,7 +655,7 @@ Port timing), and the run stops if a port group names a missing port or one of t
 or leaves a port of the top without a group. The figures are from its run on this tree's RTL and
 constraints (two jobs). Its worst path runs from `i_rst_n` to `o_cmd_ready` (+84.7 ps), one of the
 five outputs that follow the reset in the same cycle. These paths are timed on the unbuffered reset
-net, because the engine has no layout that would time them later, while the reset's paths into
+net, because the engine's top has no layout that would time them later, while the reset's paths into
 registers and macros are left to a layout. The worst path that does not start at the reset is the K
 slice read address from qk into the RAM macros of kvb (+493.7 ps). The worst path into the command
 queue starts at `i_cmd_valid` (+1,444.0 ps), and the worst path from a register to an output ends at
@@ -599,7 +665,8 @@ of the walker, because the tag table read and the consumers' bookkeeping shared 
 registers the routed response once more, which added 3 cycles to the one-block latency (342 before).
 The run reports a hold slack of -77.2 ps on the paths from the score cells into the round lanes of
 qk, where the cell's extracted timing model gives a clock-to-output of -220.7 ps. The cell's own run
-has +47.3 ps of hold. Hold is repaired in layout, which has not been run for the engine. The cell
+has +47.3 ps of hold. Hold is repaired in layout, where the cell has +26.8 ps at BC and qk has no
+layout yet (Layout). The cell
 count is well above the plan's estimate, mostly in qk (Q banks and the round lanes, 173,524 cells
 besides the score cells), the 16 PV lanes and the 16 output multipliers of mxu_att_out (114,128).
 
@@ -610,8 +677,30 @@ cases of dv/att_tests/cases (`tb_att_ref_check`).
 ### Known issues of the engine
 
 - No line, branch or cover-point coverage of the engine is collected, and it has no formal proofs.
-- The engine has not been laid out, and no gate-level simulation of it has run. Its hold figure
-  before placement is the model artefact described above.
+- `make pnr` fails on the engine (Attention engine units in Layout). Five of its twelve units
+  pass with records of this tree: the three leaves, mxu_att_csr and mxu_att_cmd. mxu_att_kvb
+  routed but misses hold at the fast corner by 40.5 ps at the write inputs of a RAM macro whose
+  clock pin hangs on a 466.5 ps wire, and a clock tree that gives the macros their own buffers
+  has not been tried. mxu_att_walk, mxu_att_mem, mxu_att_smx and mxu_att_out reached only global
+  routing, because the machine holds about two detailed routings of the larger units at a time.
+  There none misses setup and only mxu_att_out has a hold slack below zero (-0.5 ps before
+  detailed routing). mxu_att_pv reached only clock tree synthesis, with -1,610.6 ps of setup
+  slack before repair on a die of 340,160 um2. mxu_att_qk, with
+  173,524 cells of its own logic, was not laid out, and its layout needs either more memory than
+  this machine has or its Q banks split into units of their own.
+- The engine's netlist fails `make att_gl`. It leaves reset with every control output known, and
+  the command runs with the RTL's timing, reads and writes, but every O word and the overflow flag
+  of the report are unknown. One source is the PV lane, which on a command's first block zeroes
+  the significand of the old output but still takes its placement shift from the exponent of the
+  O accumulator word, which the command has not written yet. Silicon gives zero there, and
+  zeroing the exponent and sign on a first block as well removed the unknown from the lane's
+  netlist alone, but that change has not been made (it needs a new layout of mxu_att_pv_lane). A
+  run with random RAM words still gave unknown O words, so at least one more source remains,
+  not yet found (Gate-level check in the Attention engine verification plan).
+- `fp8_rand` of the engine's testbench passes a negative lower exponent bound to
+  `$urandom_range`, which takes unsigned bounds, so the random FP8 operands of the top-level tests
+  mostly take the largest or the smallest exponent of their range. The gate-level case generator
+  uses non-negative bounds. The top-level stimulus has not been changed.
 - The engine's synthesis RAMs take 128 words, because the synthesis RAM wrapper of the MXU maps
   only 128-word and 32-word macros and a new mapping would change a layout input of the MXU. The K
   and V buffers use 96 of their words and the O accumulators 64.
@@ -643,11 +732,18 @@ The block has these open items. No test in the suite fails, and the known-issues
   5_1_grt.json) of mxu_res_4 and mxu_arr_4 is timed against the stricter output delay of the
   repair, because the flow writes it before the hook restores the constraints. The figures of
   syn/pnr/stage_hold.tcl in Layout are timed against the constraints.
+- The port delay check of syn/pnr/signoff.tcl keys each bound on the port name alone. It does not
+  tell an input delay from an output delay, a rising from a falling edge, or one clock from
+  another, so a port with a minimum against one clock and a maximum against another, or with
+  delays on one edge only, would pass. Both SDC files give every data port both bounds against
+  port_clock on both edges, so no port of either block is affected now.
 - The digest of a record covers its input lines, not its figure lines, so a figure edited by hand
   is not detected. report.py rejects a repeated figure and one that is not a number.
 - A record leaves the thread count (MXU_CORES) out of its digest, on the assumption that the
-  thread count does not change a layout. mxu_unpk_4, mxu_seq_4 and mxu_csr_4 gave the same
-  figures to the digit at two and three threads, and no run has checked other units.
+  thread count does not change a layout. mxu_ldst_4, mxu_arr_4, mxu_res_4 and mxu_trf_4 gave the
+  figures of their records to the digit on fewer threads (mxu_arr_4 on four against seven,
+  although its router counted other violations in its first pass), mxu_unpk_4, mxu_seq_4 and
+  mxu_csr_4 did so before at two and three threads, and no run has checked the engine's units.
 - The full-size layout of mxu_arr (`make arr_full`) has figures only from placement. Its clock
   tree repair did not end, and its global route still had overflow when it was stopped, so the
   specification's t+1 and t+2 budgets use placement parasitics and leave out clock skew.
