@@ -253,25 +253,52 @@ the machine out of memory.
    * - RTL run (``GL_STEPS=rtl``)
      - RESULT: PASS, the command reported 395 cycles after reset
    * - netlist run
-     - RESULT: FAIL, every O word unknown
+     - RESULT: FAIL before the fixes below, every O word unknown
 
 The netlist left reset as the checks require, and every control output stayed known. The command
 ran as on the RTL: it was reported 395 cycles after reset, with the same 138 reads and 32 writes,
 and every field of the report matched except the overflow flag, which was unknown. Every word of
 the 32 O rows was unknown.
 
-The unknown values come from the PV lane on the command's first block. The lane reads the old
-output from its O accumulator RAM, which holds no defined value after reset, and replaces its
-significand with zero on a first block. Its exponent still sets the shift that places the old
-output in the frame, so the placed value is a zero shifted by an unknown amount, which is unknown
-both in the netlist and in four-state RTL semantics. Silicon gives zero there, and Verilator, being
-two-state, cannot show the difference. The lane's netlist alone, driven with one row of the run's
-weights and V values, gives an unknown result with an unknown old output and a known one with an
-old output of zero. A copy of the lane in which ``a_exp`` and ``a_sign`` are also zero on a first
-block gave the known result from an unknown old output. That change has not been made in the RTL.
-A second run of the same netlist, with a RAM model whose words started as random bits, also gave
-unknown O words and an unknown overflow flag, so at least one more unknown source remains on the
-way to the O rows. It has not been found, and that RAM model is not kept.
+The unknown values came from four sources, each a value that silicon never uses but that
+reaches a shift, an add or a shared accumulator in the netlist. Verilator, being two-state, cannot
+show them, so we found them unit by unit. The ports of each unit were recorded from the RTL run of
+``tb_att_gl``, and the unit's own netlist, synthesized with the settings of the check, was replayed
+from them in Icarus from unknown state. The replays drove the inputs unknown wherever the full
+netlist can hold an unknown value, such as data without a valid, an unwritten RAM word and the Q
+rows at or above G.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Source
+     - Fix
+   * - ``mxu_att_pv_lane``
+     - The old output of a first block is an unwritten O accumulator word. Its significand was
+       cleared, but its exponent and sign still set the placement shift and the direct path.
+     - The whole old word is cleared on a first block.
+   * - ``mxu_att_smx``
+     - ``l_r`` is unwritten before a bank's first block. The exponent of the old sum sets the
+       alignment shift of the l update even though the old sum counts as zero.
+     - ``l_old`` is zero on a first block.
+   * - ``mxu_att_smx``
+     - ``sum_r`` has no value before the first beat. The restart at group 0 did not keep it out of
+       the first row's sums in the netlist, where the select is merged into the adder.
+     - ``sum_r`` is reset.
+   * - ``mxu_att_qk``
+     - The Q rows at or above G are never loaded and give unknown scores. Their row sums pass
+       through the same ``sum_r``, and two of the three smx variants we synthesized let them into
+       the next block's first rows.
+     - The Q slice of a row at or above G is read as zero.
+
+None of the fixes changes a value at the engine's ports or any cycle timing. The scores, weights
+and row sums of rows at or above G change, but they are never read out. With the fixes, the
+replays of the PV lane (all 16 lanes), smx, out and the score cells give known values that equal
+the RTL run for every row below G, and the out replay writes the 32 O rows of the case with a known
+overflow flag. The replay of the qk netlist, with its score cells left out, loads known zero
+slices for the rows at or above G from the first block on. The full netlist has not been run
+again since the fixes, because its compile does not fit beside the layout runs.
 
 To make sure that the check can fail, we ran the RTL step on a copy of the case file with one bit
 of an expected O word flipped. It failed on the comparison with the reference model and on that
@@ -283,7 +310,6 @@ Not yet done
 - Line, branch and cover-point coverage of the engine is not collected. ``make coverage`` covers
   the MXU only.
 - The engine has no formal proofs.
-- Seven of the engine's twelve units have no passing layout (Layout in the README).
-- The netlist fails the gate-level check with unknown O words. One source is that the PV lane
-  shifts a zero old output by the exponent of an unwritten O accumulator word on a command's
-  first block, and at least one more source remains (Gate-level check).
+- Five of the engine's twelve units have no passing layout (Layout in the README).
+- The full netlist has not been run through the gate-level check since its four unknown sources
+  were fixed (Gate-level check).

@@ -193,6 +193,9 @@ module mxu_att_pv_lane
   );
 
   // Old output, zero on a first block
+  // The whole word is cleared, because the accumulator word is unwritten there, and its
+  // exponent would still steer the placement and leave the result unknown at gate level.
+  fp32_t                      old_word;
   logic                       a_sign;
   logic        [FP_EXP_W-1:0] a_exp;
   logic        [FP_SIG_W-1:0] a_sig;
@@ -203,9 +206,10 @@ module mxu_att_pv_lane
   logic        [ PLACE_W-1:0] a_placed;
   frame_t                     a_frame;
 
-  assign a_sign = o_old1_r[31];
-  assign a_exp = o_old1_r[30-:FP_EXP_W];
-  assign a_sig = first1_r ? '0 : {a_exp != '0, o_old1_r[FP_SIG_W-2:0]};
+  assign old_word = first1_r ? '0 : o_old1_r;
+  assign a_sign = old_word[31];
+  assign a_exp = old_word[30-:FP_EXP_W];
+  assign a_sig = {a_exp != '0, old_word[FP_SIG_W-2:0]};
   assign a_exp_eff = POS_W'((a_exp == '0) ? FP_EXP_W'(1) : a_exp);
 
   // Placement of the old significand LSB in the frame, plus 23

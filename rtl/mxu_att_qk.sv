@@ -310,12 +310,18 @@ module mxu_att_qk
   att_slice_t                             k_slice_r;
   logic       [G_MAX-1:0][SLICE_BITS-1:0] q_slice_r;
 
+  // Rows at or above G read as zero. The command never loads them, and after reset their
+  // unknown words would reach the row sums that smx shares between rows.
   always_ff @(posedge i_clk) begin
     if (rd1_r.valid) begin
       k_slice_r <= i_k_rd_data;
       for (int row = 0; row < G_MAX; row++) begin
-        q_slice_r[row] <=
-            q_mem_r[rd1_r.blk.bank][row][rd1_r.half][SLICE_BITS*rd1_r.slice+:SLICE_BITS];
+        if (G_W'(row) < i_ctx[rd1_r.blk.bank].g) begin
+          q_slice_r[row] <=
+              q_mem_r[rd1_r.blk.bank][row][rd1_r.half][SLICE_BITS*rd1_r.slice+:SLICE_BITS];
+        end else begin
+          q_slice_r[row] <= '0;
+        end
       end
     end
   end

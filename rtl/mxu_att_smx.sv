@@ -425,8 +425,12 @@ module mxu_att_smx
   // STAGE 11: ROW SUM
   logic [SUM_W-1:0] sum_r;
 
+  // Reset, because the restart at group 0 does not keep an unknown sum from reaching the
+  // first row in gate-level simulation.
   always_ff @(posedge i_clk) begin
-    if (stage_valid_r[ST_SUM]) begin
+    if (!i_rst_n) begin
+      sum_r <= '0;
+    end else if (stage_valid_r[ST_SUM]) begin
       sum_r <= ((beat_r[ST_SUM].group == '0) ? SUM_W'(0) : sum_r) + SUM_W'(weight_r[0])
           + SUM_W'(weight_r[1]) + SUM_W'(weight_r[2]) + SUM_W'(weight_r[3]);
     end
@@ -446,7 +450,10 @@ module mxu_att_smx
   logic        [  EXP_W-1:0] old_field;
 
   assign row_end_norm = stage_valid_r[ST_NORM] && beat_r[ST_NORM].group == GROUP_W'(GROUPS - 1);
-  assign l_old = l_r[beat_r[ST_NORM].bank][beat_r[ST_NORM].row][FP32_W-2:0];
+  // A first block takes zero rather than l_r, which is unwritten before a bank's first block.
+  // Its exponent would otherwise set the alignment shift and leave l unknown at gate level.
+  assign l_old = beat_r[ST_NORM].first ? '0
+      : l_r[beat_r[ST_NORM].bank][beat_r[ST_NORM].row][FP32_W-2:0];
   assign old_field = l_old[FP32_W-2-:EXP_W];
   assign old_zero = beat_r[ST_NORM].first || l_old == '0;
   assign old_sig = {old_field != '0, l_old[FRAC_W-1:0]};

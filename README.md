@@ -105,15 +105,16 @@ these three.
 This tree is release 1.0 of the MXU, and the VERSION field of the ID register reads 0x10. No MXU
 RTL file has changed since the release commit. Every MXU unit was laid out again on this tree and
 has a passing layout record of it, with the figures of its record before. `make pnr` fails,
-because seven of the attention engine's twelve units have no passing record (Layout, and Known
-issues of the engine). `make synth` passed on this tree, and so did `make gl` with the engine's
-changes to its scripts. `make att_gl` fails (Known issues of the engine). The last .ci/run ran on
+because five of the attention engine's twelve units have no passing record (Layout, and Known
+issues of the engine). `make synth` passed on this tree before the engine's gate-level fixes in
+mxu_att_pv_lane, mxu_att_smx and mxu_att_qk, which no MXU unit reads, and `make att_synth` has
+not run since. `make gl` passed with the engine's changes to its scripts. `make att_gl` fails (Known issues of the engine). The last .ci/run ran on
 this tree before the gate-level RAM model of the engine went back to unknown words, which no CI
 target reads, and before this README took its figures.
 
 The targets are those of the specification. Each figure names the target that measured it and
 the run in which it did. The last `.ci/run` ran `make ci`, in which `make coverage` runs the tests.
-The last `make synth` ran on this tree. The layout records come from the layouts of this tree's
+The last `make synth` ran on this tree before the engine's gate-level fixes. The layout records come from the layouts of this tree's
 units (Layout). `make model` ran on
 this tree.
 
@@ -138,7 +139,7 @@ this tree.
 | cells, 4x4 netlist | none | 228,497 (32 RAM black boxes) | `make gl` | last make gl |
 | engine netlist from unknown state: outputs inactive in reset and known after it, one command against the reference model | pass | fail: control outputs known and the command reported 395 cycles after reset, every O word unknown | `make att_gl` | last make att_gl |
 | 4x4 layout, unit by unit: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass | 9 of 9 units pass with records of this tree | `make pnr` (syn/pnr/run.sh) | layouts of this tree |
-| engine layout at full size, unit by unit, by the same criteria | pass | fail: 5 of 12 units pass with records of this tree, mxu_att_kvb misses BC hold by 40.5 ps, and the other six have no routed layout | `make pnr` (syn/pnr/run.sh) | layouts of this tree |
+| engine layout at full size, unit by unit, by the same criteria | pass | fail: 7 of 12 units pass with records of this tree, mxu_att_kvb missed BC hold by 40.5 ps before its clock tree change, and the other four have no routed layout | `make pnr` (syn/pnr/run.sh) | layouts of this tree |
 | Murphi models of the memory port | pass, every rejected rule caught | pass (31,604 and 48,957 states), 9 of 9 rejected rules caught | `make model` | last make model |
 
 That .ci/run, on a clean clone with an empty HOME, printed 288 passed, 0 failed. The MXU's share is
@@ -367,17 +368,19 @@ three threads (8,178, 1,295, 957, 53, 3, 3 and 0), with a peak of 10.5 GB, both 
 layouts.
 
 Attention engine units. The engine's units are laid out at full size, with the engine's file
-list and syn/mxu_att.sdc, in a separate output folder, mostly at MXU_CORES=2. The three leaves,
-mxu_att_csr and mxu_att_cmd passed, and mxu_att_kvb was routed and missed. `report.py --check`
-gives the first five rows below, and the run's own report the last:
+list and syn/mxu_att.sdc, in separate output folders, at MXU_CORES=2 or 3. The three leaves,
+mxu_att_csr, mxu_att_cmd, mxu_att_walk and mxu_att_mem passed, and mxu_att_kvb was routed and
+missed. `report.py --check` gives the first seven rows below, and the run's own report the last:
 
 | unit | cells | macros | area (um2) | port latency | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | no delay | record | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | mxu_att_qk_cell | 2,685 | 0 | 379.2 | 221.0 measured | +1263.9 | +78.4 | +1543.7 | +26.8 | 0 | 0 | 0 | current | pass |
-| mxu_att_pv_lane | 20,070 | 0 | 2,604.0 | 326.0 measured | +527.5 | +55.3 | +1159.9 | +22.3 | 0 | 0 | 0 | current | pass |
+| mxu_att_pv_lane | 20,195 | 0 | 2,638.1 | 337.4 measured | +609.9 | +58.3 | +1182.8 | +25.4 | 0 | 0 | 0 | current | pass |
 | mxu_att_out_lane | 5,424 | 0 | 670.5 | 120.0 measured | +944.7 | +100.4 | +1246.8 | +49.3 | 0 | 0 | 0 | current | pass |
 | mxu_att_csr | 1,444 | 0 | 224.6 | 126.5 measured | +1296.6 | +89.7 | +1403.7 | +52.8 | 0 | 0 | 0 | current | pass |
 | mxu_att_cmd | 8,268 | 0 | 1,207.2 | 166.8 measured | +1210.4 | +93.2 | +1396.3 | +37.1 | 0 | 0 | 0 | current | pass |
+| mxu_att_walk | 22,131 | 0 | 2,964.4 | 232.3 measured | +722.4 | +95.4 | +1273.2 | +22.1 | 0 | 0 | 0 | current | pass |
+| mxu_att_mem | 32,853 | 0 | 4,602.5 | 301.3 measured | +820.0 | +95.3 | +1252.1 | +5.3 | 0 | 0 | 0 | current | pass |
 | mxu_att_kvb | 24,289 | 32 | 11,214.5 | 318.3 measured | +213.1 | +96.8 | +907.1 | -40.5 | 0 | 0 | 0 | none | fail (BC hold) |
 
 mxu_att_kvb routed without a DRC violation but misses hold at the fast corner by 40.5 ps, so it
@@ -386,12 +389,20 @@ whose clock pin hangs on a 466.5 ps wire from a leaf buffer of the clock tree th
 three other sinks (a slew of 1,104 ps at the pin). The repair after global routing inserted 93
 hold buffers against -312.5 ps there and stopped at -141.9 ps. Its detailed routing took 2 h 16
 min on two threads in six passes (6,317, 762, 418, 1, 1 and 0 violations), with a peak of
-12.0 GB. A clock tree that gives the macros their own buffers is the likely fix, and it has not
-been run.
+12.0 GB. syn/pnr/units/mxu_att_kvb.mk now gives each macro a clock buffer of its own and
+repairs hold to a margin of 40 ps. Its layout with those settings has not finished.
 
-The other units have no detailed routing. We took four of them to global
-routing with PNR_STOP=grt, mxu_att_smx in a full run that was held before detailed routing and
-mxu_att_walk both ways, with the same figures. The array report of PNR_STOP=grt stops with an
+The detailed routing of mxu_att_walk took 43 min with a peak of 7.2 GB, and that of mxu_att_mem
+peaked at 11.4 GB. mxu_att_pv_lane was laid out again after the gate-level fix below, with the
+figures above. The detailed routing of mxu_att_out, at the stock 40% utilization, was stopped by
+the system when the machine's memory ran out, at 20.6 GB in its first pass, with most of its
+91,854 um2 core empty around the lanes. syn/pnr/units/mxu_att_out.mk now sets 60% with a 4 um
+halo, and its layout with those settings has not finished.
+
+The other units have no passing detailed routing. We took them to global routing with
+PNR_STOP=grt, mxu_att_smx in a full run that was held before detailed routing and mxu_att_walk
+both ways, with the same figures, before the gate-level fixes and before mxu_att_walk and
+mxu_att_mem were laid out. The array report of PNR_STOP=grt stops with an
 error outside mxu_arr, so those calls ended as failed, and the best figures below are the flow's
 own metrics after global routing and its repair (5_1_grt.json):
 
@@ -677,26 +688,23 @@ cases of dv/att_tests/cases (`tb_att_ref_check`).
 ### Known issues of the engine
 
 - No line, branch or cover-point coverage of the engine is collected, and it has no formal proofs.
-- `make pnr` fails on the engine (Attention engine units in Layout). Five of its twelve units
-  pass with records of this tree: the three leaves, mxu_att_csr and mxu_att_cmd. mxu_att_kvb
-  routed but misses hold at the fast corner by 40.5 ps at the write inputs of a RAM macro whose
-  clock pin hangs on a 466.5 ps wire, and a clock tree that gives the macros their own buffers
-  has not been tried. mxu_att_walk, mxu_att_mem, mxu_att_smx and mxu_att_out reached only global
+- `make pnr` fails on the engine (Attention engine units in Layout). Seven of its twelve units
+  pass with records of this tree: the three leaves, mxu_att_csr, mxu_att_cmd, mxu_att_walk and
+  mxu_att_mem. mxu_att_kvb routed but missed hold at the fast corner by 40.5 ps at the write
+  inputs of a RAM macro whose clock pin hung on a 466.5 ps wire, and its layout with a buffer per
+  macro has not finished. mxu_att_smx and mxu_att_out reached only global
   routing, because the machine holds about two detailed routings of the larger units at a time.
   There none misses setup and only mxu_att_out has a hold slack below zero (-0.5 ps before
   detailed routing). mxu_att_pv reached only clock tree synthesis, with -1,610.6 ps of setup
   slack before repair on a die of 340,160 um2. mxu_att_qk, with
   173,524 cells of its own logic, was not laid out, and its layout needs either more memory than
   this machine has or its Q banks split into units of their own.
-- The engine's netlist fails `make att_gl`. It leaves reset with every control output known, and
-  the command runs with the RTL's timing, reads and writes, but every O word and the overflow flag
-  of the report are unknown. One source is the PV lane, which on a command's first block zeroes
-  the significand of the old output but still takes its placement shift from the exponent of the
-  O accumulator word, which the command has not written yet. Silicon gives zero there, and
-  zeroing the exponent and sign on a first block as well removed the unknown from the lane's
-  netlist alone, but that change has not been made (it needs a new layout of mxu_att_pv_lane). A
-  run with random RAM words still gave unknown O words, so at least one more source remains,
-  not yet found (Gate-level check in the Attention engine verification plan).
+- The engine's netlist failed `make att_gl` with every O word and the overflow flag unknown,
+  from four values that silicon never uses but that reached a shift or an add in the netlist
+  (Gate-level check in the Attention engine verification plan). mxu_att_pv_lane, mxu_att_smx and
+  mxu_att_qk now clear them, and the netlists of those units and of mxu_att_out give known
+  values equal to the RTL's when replayed from the RTL run, but the full netlist has not run
+  `make att_gl` since.
 - `fp8_rand` of the engine's testbench passes a negative lower exponent bound to
   `$urandom_range`, which takes unsigned bounds, so the random FP8 operands of the top-level tests
   mostly take the largest or the smallest exponent of their range. The gate-level case generator
