@@ -107,14 +107,15 @@ RTL file has changed since the release commit. Every MXU unit was laid out again
 has a passing layout record of it, with the figures of its record before. `make pnr` fails,
 because five of the attention engine's twelve units have no passing record (Layout, and Known
 issues of the engine). `make synth` passed on this tree before the engine's gate-level fixes in
-mxu_att_pv_lane, mxu_att_smx and mxu_att_qk, which no MXU unit reads, and `make att_synth` has
-not run since. `make gl` passed with the engine's changes to its scripts. `make att_gl` fails (Known issues of the engine). The last .ci/run ran on
+mxu_att_pv_lane, mxu_att_smx and mxu_att_qk, which no MXU unit reads, and `make att_synth`
+passed after them. `make gl` passed with the engine's changes to its scripts. `make att_gl` fails (Known issues of the engine). The last .ci/run ran on
 this tree before the gate-level RAM model of the engine went back to unknown words, which no CI
 target reads, and before this README took its figures.
 
 The targets are those of the specification. Each figure names the target that measured it and
 the run in which it did. The last `.ci/run` ran `make ci`, in which `make coverage` runs the tests.
-The last `make synth` ran on this tree before the engine's gate-level fixes. The layout records come from the layouts of this tree's
+The last `make synth` ran on this tree before the engine's gate-level fixes, and the engine's
+figures come from the `make att_synth` after them. The layout records come from the layouts of this tree's
 units (Layout). `make model` ran on
 this tree.
 
@@ -417,11 +418,11 @@ mxu_att_pv reached clock tree synthesis and no further. There it has 71,343 cell
 on a die of 340,160 um2, which its 8 um leaf halos and the 40% utilization set, and its worst slack is -1,610.6 ps for setup and -1,841.8 ps for hold, before any
 repair or routing (4_1_cts.json).
 
-mxu_att_qk was not laid out. Its own logic is 173,524 cells beside its 128 score cells in make
+mxu_att_qk was not laid out. Its own logic is 173,453 cells beside its 128 score cells in make
 att_synth, against the 62,448 cells of the flat mxu_att_smx, which by the peaks above (10.5 GB for
 the 30,595 cells of mxu_ldst_4, 12.0 GB for the 24,289 of mxu_att_kvb) would need about 20 GB in
 detailed routing alone. Its best figure is that of make att_synth before placement,
-+591.5 ps on its worst path.
++644.8 ps on its worst path.
 
 Hold at the fast corner. Every port delay refers to the port clock, whose latency is the unit's
 mean insertion delay, measured by syn/pnr/port_latency.tcl right after clock tree synthesis on
@@ -655,8 +656,8 @@ from `make att_test` and `make att_mutants` in the last .ci/run, on this tree.
 | the same command with other data (zeros, NaN, masks, other pages) | equal cycles | 727 cycles for all five | `make att_test`, data_independence |
 | tests | all pass | 64 of 64 (10 unit testbenches and 54 top-level runs) | `make att_test` |
 | mutants | every row killed, at most two waived | 29 killed and 1 waived (m22, proved equivalent) of 30 rows | `make att_mutants` |
-| worst setup slack at 2.5 ns, slow corner, before placement, with the engine's own port constraints | 0 ps or more | +84.7 ps (TNS 0), from `i_rst_n` to `o_cmd_ready`; +493.7 ps on every path that does not start at the reset | `make att_synth` |
-| cells | none (a few hundred thousand in the plan) | about 1.10 million (score cell 2,568 x 128, PV lane 20,718 x 16, 64 RAM macros) | `make att_synth` |
+| worst setup slack at 2.5 ns, slow corner, before placement, with the engine's own port constraints | 0 ps or more | +77.2 ps (TNS 0), from `i_rst_n` to `o_cmd_ready`; +528.5 ps on every path that does not start at the reset | `make att_synth` |
+| cells | none (a few hundred thousand in the plan) | about 1.08 million (score cell 2,568 x 128, PV lane 19,964 x 16, 64 RAM macros) | `make att_synth` |
 | Murphi model of the memory protocol | pass, every rejected rule caught | pass (3,060,403 states, 45 s), 7 of 7 rejected rules caught | `make model` |
 
 `make att_synth` maps each unit once with the score cell and the PV lane as black boxes, times those
@@ -664,13 +665,13 @@ two alone, and times the whole engine with their timing models, as `make synth` 
 Its ports are timed with the engine's own constraints, syn/mxu_att.sdc (Attention engine interface,
 Port timing), and the run stops if a port group names a missing port or one of the other direction,
 or leaves a port of the top without a group. The figures are from its run on this tree's RTL and
-constraints (two jobs). Its worst path runs from `i_rst_n` to `o_cmd_ready` (+84.7 ps), one of the
+constraints (two jobs). Its worst path runs from `i_rst_n` to `o_cmd_ready` (+77.2 ps), one of the
 five outputs that follow the reset in the same cycle. These paths are timed on the unbuffered reset
 net, because the engine's top has no layout that would time them later, while the reset's paths into
 registers and macros are left to a layout. The worst path that does not start at the reset is the K
-slice read address from qk into the RAM macros of kvb (+493.7 ps). The worst path into the command
-queue starts at `i_cmd_valid` (+1,444.0 ps), and the worst path from a register to an output ends at
-`o_cmd_ready` (+994.6 ps). The first run on the engine's RTL missed by 130.9 ps (TNS -14,945.1 ps)
+slice read address from qk into the RAM macros of kvb (+528.5 ps). The worst path into the command
+queue starts at `i_cmd_valid` (+1,443.9 ps), and the worst path from a register to an output ends at
+`o_cmd_ready` (+994.5 ps). The first run on the engine's RTL missed by 130.9 ps (TNS -14,945.1 ps)
 on the response routing of mxu_att_mem into the half-slot counters of kvb and the block-table buffer
 of the walker, because the tag table read and the consumers' bookkeeping shared a cycle. mem now
 registers the routed response once more, which added 3 cycles to the one-block latency (342 before).
@@ -678,7 +679,7 @@ The run reports a hold slack of -77.2 ps on the paths from the score cells into 
 qk, where the cell's extracted timing model gives a clock-to-output of -220.7 ps. The cell's own run
 has +47.3 ps of hold. Hold is repaired in layout, where the cell has +26.8 ps at BC and qk has no
 layout yet (Layout). The cell
-count is well above the plan's estimate, mostly in qk (Q banks and the round lanes, 173,524 cells
+count is well above the plan's estimate, mostly in qk (Q banks and the round lanes, 173,453 cells
 besides the score cells), the 16 PV lanes and the 16 output multipliers of mxu_att_out (114,128).
 
 The tests and the two reference models are described in the Attention engine verification plan.
@@ -697,7 +698,7 @@ cases of dv/att_tests/cases (`tb_att_ref_check`).
   There none misses setup and only mxu_att_out has a hold slack below zero (-0.5 ps before
   detailed routing). mxu_att_pv reached only clock tree synthesis, with -1,610.6 ps of setup
   slack before repair on a die of 340,160 um2. mxu_att_qk, with
-  173,524 cells of its own logic, was not laid out, and its layout needs either more memory than
+  173,453 cells of its own logic, was not laid out, and its layout needs either more memory than
   this machine has or its Q banks split into units of their own.
 - The engine's netlist failed `make att_gl` with every O word and the overflow flag unknown,
   from four values that silicon never uses but that reached a shift or an add in the netlist
