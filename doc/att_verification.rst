@@ -297,8 +297,14 @@ and row sums of rows at or above G change, but they are never read out. With the
 replays of the PV lane (all 16 lanes), smx, out and the score cells give known values that equal
 the RTL run for every row below G, and the out replay writes the 32 O rows of the case with a known
 overflow flag. The replay of the qk netlist, with its score cells left out, loads known zero
-slices for the rows at or above G from the first block on. The full netlist has not been run
-again since the fixes, because its compile does not fit beside the layout runs.
+slices for the rows at or above G from the first block on.
+
+The full netlist with the fixes (1,080,368 cells, synthesis 814 s, compile 81 s and 9.7 GB,
+run 165 s) still fails, with 657 errors. The command is reported 395 cycles after reset, as on
+the RTL, and writes its 32 O rows, but from the second row of the command on, the K and V row
+requests carry unknown address bits (the first at ``000000400X0010c0``), so only 66 of the 138
+reads have known fields. The testbench prints the first 20 errors, all of them such requests.
+The source of the unknown bits has not been found.
 
 To make sure that the check can fail, we ran the RTL step on a copy of the case file with one bit
 of an expected O word flipped. It failed on the comparison with the reference model and on that
@@ -311,5 +317,6 @@ Not yet done
   the MXU only.
 - The engine has no formal proofs.
 - Five of the engine's twelve units have no passing layout (Layout in the README).
-- The full netlist has not been run through the gate-level check since its four unknown sources
-  were fixed (Gate-level check).
+- The full netlist fails the gate-level check with unknown address bits in its K and V row
+  requests, after its four unknown sources on the way to the O words were fixed (Gate-level
+  check).

@@ -47,8 +47,9 @@ leaf_of() {
 
 # MEMORY
 # The peak of a run, in GB, is set by its detailed routing. The figures are the peaks seen
-# in earlier runs, rounded up, or estimates from the cell count for the engine's units, and
-# 4 GB for a unit below that. Units start only
+# in earlier runs, rounded up, and 4 GB for a unit below that. mxu_att_out ran out of memory
+# past 20.6 GB on its earlier floorplan, and mxu_att_qk and mxu_att_pv are estimates, so each
+# of those runs alone. Units start only
 # while the sum of the runs in flight stays within PNR_MEMORY (the machine's memory less
 # 3 GB by default), and a unit above that runs alone.
 memory_of() {
@@ -58,11 +59,13 @@ memory_of() {
     mxu_ldst_[0-9]*) echo 11 ;;
     mxu_trf_[0-9]*) echo 6 ;;
     mxu_att_qk) echo 22 ;;
+    mxu_att_out) echo 21 ;;
     mxu_att_pv) echo 20 ;;
-    mxu_att_smx | mxu_att_out) echo 14 ;;
-    mxu_att_mem) echo 10 ;;
-    mxu_att_walk | mxu_att_kvb) echo 8 ;;
-    mxu_att_pv_lane) echo 6 ;;
+    mxu_att_smx) echo 19 ;;
+    mxu_att_kvb) echo 13 ;;
+    mxu_att_mem) echo 12 ;;
+    mxu_att_walk) echo 8 ;;
+    mxu_att_pv_lane) echo 7 ;;
     *) echo 4 ;;
   esac
 }

@@ -105,7 +105,7 @@ these three.
 This tree is release 1.0 of the MXU, and the VERSION field of the ID register reads 0x10. No MXU
 RTL file has changed since the release commit. Every MXU unit was laid out again on this tree and
 has a passing layout record of it, with the figures of its record before. `make pnr` fails,
-because five of the attention engine's twelve units have no passing record (Layout, and Known
+because four of the attention engine's twelve units have no passing record (Layout, and Known
 issues of the engine). `make synth` passed on this tree before the engine's gate-level fixes in
 mxu_att_pv_lane, mxu_att_smx and mxu_att_qk, which no MXU unit reads, and `make att_synth`
 passed after them. `make gl` passed with the engine's changes to its scripts. `make att_gl` fails (Known issues of the engine). The last .ci/run ran on
@@ -138,9 +138,9 @@ this tree.
 | cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops), from the run before, whose synthesized lines differ only in the VERSION constant | `make synth` | make synth before the release |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` | last make gl |
 | cells, 4x4 netlist | none | 228,497 (32 RAM black boxes) | `make gl` | last make gl |
-| engine netlist from unknown state: outputs inactive in reset and known after it, one command against the reference model | pass | fail: control outputs known and the command reported 395 cycles after reset, every O word unknown | `make att_gl` | last make att_gl |
+| engine netlist from unknown state: outputs inactive in reset and known after it, one command against the reference model | pass | fail: control outputs known and the command reported 395 cycles after reset, but unknown address bits in the K and V row requests (657 errors) | `make att_gl` | last make att_gl |
 | 4x4 layout, unit by unit: every net routed, no DRC violation, no negative setup or hold slack at WC and BC | pass | 9 of 9 units pass with records of this tree | `make pnr` (syn/pnr/run.sh) | layouts of this tree |
-| engine layout at full size, unit by unit, by the same criteria | pass | fail: 7 of 12 units pass with records of this tree, mxu_att_kvb missed BC hold by 40.5 ps before its clock tree change, and the other four have no routed layout | `make pnr` (syn/pnr/run.sh) | layouts of this tree |
+| engine layout at full size, unit by unit, by the same criteria | pass | fail: 8 of 12 units pass with records of this tree, mxu_att_smx misses BC hold by 16.7 ps, and mxu_att_out, mxu_att_pv and mxu_att_qk have no routed layout | `make pnr` (syn/pnr/run.sh) | layouts of this tree |
 | Murphi models of the memory port | pass, every rejected rule caught | pass (31,604 and 48,957 states), 9 of 9 rejected rules caught | `make model` | last make model |
 
 That .ci/run, on a clean clone with an empty HOME, printed 288 passed, 0 failed. The MXU's share is
@@ -369,9 +369,9 @@ three threads (8,178, 1,295, 957, 53, 3, 3 and 0), with a peak of 10.5 GB, both 
 layouts.
 
 Attention engine units. The engine's units are laid out at full size, with the engine's file
-list and syn/mxu_att.sdc, in separate output folders, at MXU_CORES=2 or 3. The three leaves,
-mxu_att_csr, mxu_att_cmd, mxu_att_walk and mxu_att_mem passed, and mxu_att_kvb was routed and
-missed. `report.py --check` gives the first seven rows below, and the run's own report the last:
+list and syn/mxu_att.sdc, in separate output folders, at MXU_CORES=2 to 4. Eight units pass, and
+`report.py --check` gives the rows below. mxu_att_smx was routed and missed, and the last row is
+from its run's own report.
 
 | unit | cells | macros | area (um2) | port latency | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | no delay | record | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -382,47 +382,45 @@ missed. `report.py --check` gives the first seven rows below, and the run's own 
 | mxu_att_cmd | 8,268 | 0 | 1,207.2 | 166.8 measured | +1210.4 | +93.2 | +1396.3 | +37.1 | 0 | 0 | 0 | current | pass |
 | mxu_att_walk | 22,131 | 0 | 2,964.4 | 232.3 measured | +722.4 | +95.4 | +1273.2 | +22.1 | 0 | 0 | 0 | current | pass |
 | mxu_att_mem | 32,853 | 0 | 4,602.5 | 301.3 measured | +820.0 | +95.3 | +1252.1 | +5.3 | 0 | 0 | 0 | current | pass |
-| mxu_att_kvb | 24,289 | 32 | 11,214.5 | 318.3 measured | +213.1 | +96.8 | +907.1 | -40.5 | 0 | 0 | 0 | none | fail (BC hold) |
+| mxu_att_kvb | 23,483 | 32 | 11,157.7 | 318.6 measured | +416.5 | +96.4 | +1027.1 | +8.9 | 0 | 0 | 0 | current | pass |
+| mxu_att_smx | 60,105 | 0 | 8,223.5 | 386.9 measured | +669.5 | +96.7 | +1358.2 | -16.7 | 0 | 0 | 0 | none | fail (BC hold) |
 
-mxu_att_kvb routed without a DRC violation but misses hold at the fast corner by 40.5 ps, so it
-has no record. The path runs from `i_kv_rsp[497]` into the write data of V bank 7's RAM macro,
-whose clock pin hangs on a 466.5 ps wire from a leaf buffer of the clock tree that also drives
-three other sinks (a slew of 1,104 ps at the pin). The repair after global routing inserted 93
-hold buffers against -312.5 ps there and stopped at -141.9 ps. Its detailed routing took 2 h 16
-min on two threads in six passes (6,317, 762, 418, 1, 1 and 0 violations), with a peak of
-12.0 GB. syn/pnr/units/mxu_att_kvb.mk now gives each macro a clock buffer of its own and
-repairs hold to a margin of 40 ps. Its layout with those settings has not finished.
+- mxu_att_kvb gives each RAM macro a clock buffer of its own (syn/pnr/units/mxu_att_kvb.mk). With
+  the stock clusters of four clock pins, one buffer drove a V bank macro over a 466.5 ps routed
+  wire, and the unit missed hold at BC by 40.5 ps at that macro's write data. A cluster size of
+  one crashes clock tree synthesis, so the clusters hold the two clock pins of one macro. The unit
+  also repairs hold to a margin of 40 ps. Its detailed routing peaked at 12.1 GB.
+- mxu_att_smx misses hold at BC by 16.7 ps at the output `o_rows[275]`, which had +18.5 ps after
+  global routing. It is the output hold that detailed routing takes away in mxu_res and mxu_arr,
+  whose repair after global routing uses a lower minimum output delay (syn/pnr/port_hold.tcl).
+  That setting has not been tried on mxu_att_smx. Its detailed routing took 1 h 54 min on four
+  threads with a peak of 18.6 GB.
+- The detailed routing of mxu_att_walk peaked at 7.2 GB, that of mxu_att_mem at 11.4 GB, and that
+  of mxu_att_pv_lane, laid out again after the gate-level fix (Attention engine), at 6.4 GB.
 
-The detailed routing of mxu_att_walk took 43 min with a peak of 7.2 GB, and that of mxu_att_mem
-peaked at 11.4 GB. mxu_att_pv_lane was laid out again after the gate-level fix below, with the
-figures above. The detailed routing of mxu_att_out, at the stock 40% utilization, was stopped by
-the system when the machine's memory ran out, at 20.6 GB in its first pass, with most of its
-91,854 um2 core empty around the lanes. syn/pnr/units/mxu_att_out.mk now sets 60% with a 4 um
-halo, and its layout with those settings has not finished.
+mxu_att_out has no routed layout. At the stock 40% utilization its core was 91,854 um2 for
+3,792 um2 of standard cells, and its detailed routing was stopped by the system at 20.6 GB in its
+first pass when the machine's memory ran out. syn/pnr/units/mxu_att_out.mk now sets 60% with a
+4 um halo, which leaves channels of 8 um between the lanes. With it the unit reached detailed
+routing, which was ended unfinished to free the machine. Its best figures are the flow's metrics
+after global routing and its repair (5_1_grt.json), in the table below.
 
-The other units have no passing detailed routing. We took them to global routing with
-PNR_STOP=grt, mxu_att_smx in a full run that was held before detailed routing and mxu_att_walk
-both ways, with the same figures, before the gate-level fixes and before mxu_att_walk and
-mxu_att_mem were laid out. The array report of PNR_STOP=grt stops with an
-error outside mxu_arr, so those calls ended as failed, and the best figures below are the flow's
-own metrics after global routing and its repair (5_1_grt.json):
+mxu_att_pv has no routed layout. syn/pnr/units/mxu_att_pv.mk and syn/pnr/pv_place.tcl place its
+16 lanes on a 4 x 4 grid, each with its two O bank RAMs beside it, on a die of 199,133 um2 (it was
+340,160 um2 at 40% utilization, where its clock tree stage ended at -1,610.6 ps of setup before
+repair). They take the RC of M5 for the clock wire estimate, as mxu_arr does, and repair hold to
+20 ps. With them the unit reached global routing, with the abstract of mxu_att_pv_lane from before
+the gate-level fix, and its detailed routing has not been run.
 
 | unit | cells | macros | die (um2) | worst setup slack | worst hold slack | overflow |
 |---|---|---|---|---|---|---|
-| mxu_att_smx | 62,448 | 0 | 20,366.7 | +746.3 ps | +19.4 ps | 0 |
-| mxu_att_out | 38,877 | 16 | 93,185.5 | +296.1 ps | -0.5 ps | 0 |
-| mxu_att_walk | 23,226 | 0 | 7,475.9 | +713.1 ps | +44.0 ps | 0 |
-| mxu_att_mem | 34,401 | 0 | 11,353.5 | +841.4 ps | +29.5 ps | 0 |
-
-mxu_att_pv reached clock tree synthesis and no further. There it has 71,343 cells and 48 macros
-on a die of 340,160 um2, which its 8 um leaf halos and the 40% utilization set, and its worst slack is -1,610.6 ps for setup and -1,841.8 ps for hold, before any
-repair or routing (4_1_cts.json).
+| mxu_att_out | 35,358 | 16 | 62,306.6 | +304.1 ps | +0.0 ps | 0 |
+| mxu_att_pv | 56,564 | 48 | 199,133 | +274.3 ps | +19.8 ps | 0 |
 
 mxu_att_qk was not laid out. Its own logic is 173,453 cells beside its 128 score cells in make
-att_synth, against the 62,448 cells of the flat mxu_att_smx, which by the peaks above (10.5 GB for
-the 30,595 cells of mxu_ldst_4, 12.0 GB for the 24,289 of mxu_att_kvb) would need about 20 GB in
-detailed routing alone. Its best figure is that of make att_synth before placement,
-+644.8 ps on its worst path.
+att_synth, about three times the cells of mxu_att_smx, whose detailed routing alone peaked at
+18.6 GB, so it does not fit this machine as one unit. Its best figure is that of make att_synth
+before placement, +644.8 ps on its worst path.
 
 Hold at the fast corner. Every port delay refers to the port clock, whose latency is the unit's
 mean insertion delay, measured by syn/pnr/port_latency.tcl right after clock tree synthesis on
@@ -689,23 +687,22 @@ cases of dv/att_tests/cases (`tb_att_ref_check`).
 ### Known issues of the engine
 
 - No line, branch or cover-point coverage of the engine is collected, and it has no formal proofs.
-- `make pnr` fails on the engine (Attention engine units in Layout). Seven of its twelve units
-  pass with records of this tree: the three leaves, mxu_att_csr, mxu_att_cmd, mxu_att_walk and
-  mxu_att_mem. mxu_att_kvb routed but missed hold at the fast corner by 40.5 ps at the write
-  inputs of a RAM macro whose clock pin hung on a 466.5 ps wire, and its layout with a buffer per
-  macro has not finished. mxu_att_smx and mxu_att_out reached only global
-  routing, because the machine holds about two detailed routings of the larger units at a time.
-  There none misses setup and only mxu_att_out has a hold slack below zero (-0.5 ps before
-  detailed routing). mxu_att_pv reached only clock tree synthesis, with -1,610.6 ps of setup
-  slack before repair on a die of 340,160 um2. mxu_att_qk, with
-  173,453 cells of its own logic, was not laid out, and its layout needs either more memory than
-  this machine has or its Q banks split into units of their own.
-- The engine's netlist failed `make att_gl` with every O word and the overflow flag unknown,
-  from four values that silicon never uses but that reached a shift or an add in the netlist
-  (Gate-level check in the Attention engine verification plan). mxu_att_pv_lane, mxu_att_smx and
-  mxu_att_qk now clear them, and the netlists of those units and of mxu_att_out give known
-  values equal to the RTL's when replayed from the RTL run, but the full netlist has not run
-  `make att_gl` since.
+- `make pnr` fails on the engine (Attention engine units in Layout). Eight of its twelve units
+  pass with records of this tree. mxu_att_smx routed but misses hold at the fast corner by
+  16.7 ps at an output, and the output hold repair of mxu_res has not been tried on it.
+  mxu_att_out (60% utilization) and mxu_att_pv (a 4 x 4 lane grid) reached global routing with
+  no setup or hold miss and have no detailed routing, which for mxu_att_out at 40% ran out of
+  the machine's memory. mxu_att_qk, with 173,453 cells of its own logic, was not laid out, and
+  its layout needs either more memory than this machine has or its Q banks split into units of
+  their own.
+- The engine's netlist fails `make att_gl`. Before the gate-level fixes in mxu_att_pv_lane,
+  mxu_att_smx and mxu_att_qk, every O word and the overflow flag were unknown, from four values
+  that silicon never uses but that reached a shift or an add in the netlist. The netlists of
+  those units and of mxu_att_out give known values equal to the RTL's when replayed from the RTL
+  run. The full netlist after the fixes still fails, with 657 errors: the command is reported 395
+  cycles after reset and writes its 32 O rows, but from its second row on, its K and V row
+  requests carry unknown address bits (Gate-level check in the Attention engine verification
+  plan). Their source has not been found.
 - `fp8_rand` of the engine's testbench passes a negative lower exponent bound to
   `$urandom_range`, which takes unsigned bounds, so the random FP8 operands of the top-level tests
   mostly take the largest or the smallest exponent of their range. The gate-level case generator
