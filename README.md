@@ -109,8 +109,7 @@ because four of the attention engine's twelve units have no passing record (Layo
 issues of the engine). `make synth` passed on this tree before the engine's gate-level fixes in
 mxu_att_pv_lane, mxu_att_smx and mxu_att_qk, which no MXU unit reads, and `make att_synth`
 passed after them. `make gl` passed with the engine's changes to its scripts. `make att_gl` fails (Known issues of the engine). The last .ci/run ran on
-this tree before the gate-level RAM model of the engine went back to unknown words, which no CI
-target reads, and before this README took its figures.
+this tree before this README took its figures.
 
 The targets are those of the specification. Each figure names the target that measured it and
 the run in which it did. The last `.ci/run` ran `make ci`, in which `make coverage` runs the tests.
@@ -133,7 +132,7 @@ this tree.
 | cover bins of the test plan | every bin hit or waived | 192 of 194 hit, 2 waived | `make coverage` | last .ci/run |
 | proof tasks and harness simulations | all pass | 26 of 26 (24 tasks, 2 harness simulations) | `make formal` | last .ci/run |
 | mutants | every row killed, at most two waived | 39 killed and 1 waived (m28, proved equivalent) of 40 rows | `make mutants` | last .ci/run |
-| .ci/run wall time, both blocks | about 30 minutes | 36 min 37 s beside two layouts and `make att_gl` (16 min 23 s alone on the tree before) | `.ci/run` | last .ci/run |
+| .ci/run wall time, both blocks | about 30 minutes | 20 min 35 s alone on 8 cores | `.ci/run` | last .ci/run |
 | worst setup slack at 2.5 ns, slow corner, before placement | 0 ps or more | +864.7 ps (TNS 0), hold +44.0 ps | `make synth` | last make synth |
 | cells, full size | none (about 2 million estimated before the RTL) | about 3.04 million (PE 6,272, FP lane 7,242, drain registers 20,864 flops), from the run before, whose synthesized lines differ only in the VERSION constant | `make synth` | make synth before the release |
 | 4x4 netlist from unknown state: outputs inactive in reset and known after it, LOAD, INT8 MMA and STORE against the vectors | pass | pass, idle 67 cycles after reset | `make gl` | last make gl |
@@ -146,11 +145,8 @@ this tree.
 That .ci/run, on a clean clone with an empty HOME, printed 288 passed, 0 failed. The MXU's share is
 192: lint, elab, the line and branch check, the cover point check, 122 test runs, 26 proof items and
 40 mutants. The attention engine's is 96: its lint and elab, 64 test runs and 30 mutants (Attention
-engine). It ran on 8 cores beside the detailed routing of mxu_res_4, the layout of mxu_att_pv
-and the netlist run of `make att_gl`, and took 36 min 37 s, against 16 min 23 s alone on the tree
-before. Its longest step was the MXU's full-size top-level build with coverage (1,303 s, against
-536 s alone), which compiles its fast C++ at -O1 and is built before the proofs start, and the
-mutants of the two blocks took 1,172 s and 1,266 s beside it. The checker loops of
+engine). It ran alone on 8 cores, from a clean clone with an empty HOME, and took 20 min 35 s.
+The mutants of the two blocks took 569 s and 635 s. The checker loops of
 tb_arr and the row and column loops of tb_res are kept rolled, because unrolled they made one C++
 function that took 16 of the 17 minutes of the tb_arr build in an earlier run.
 
