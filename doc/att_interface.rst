@@ -523,8 +523,8 @@ The engine's ports are timed with constraints of its own (syn/mxu_att.sdc), whic
 output delay is given against a virtual clock, ``port_clock``, with the 2.5 ns period of ``i_clk``.
 Both clocks carry a latency of 100 ps, the budget that the Abiul-MXU interface (Port timing)
 gives before clock tree synthesis, and the maximum and minimum delays mean what they mean there.
-The engine has not been laid out, so no measured insertion delay replaces that budget yet. Every input is driven by a BUFx2 cell, and every output
-drives 3.9 fF, about four buffer inputs.
+After clock tree synthesis a unit laid out alone takes its own measured mean insertion delay.
+Every input is driven by a BUFx2 cell, and every output drives 3.9 fF, about four buffer inputs.
 
 The command and register ports face the host, which we take to be logic of the same kind as the
 core that drives the MXU. The LSU port follows the MXU's LSU contract, so it faces the same LSU

@@ -316,7 +316,7 @@ Not yet done
 - Line, branch and cover-point coverage of the engine is not collected. ``make coverage`` covers
   the MXU only.
 - The engine has no formal proofs.
-- Five of the engine's twelve units have no passing layout (Layout in the README).
+- Four of the engine's twelve units have no passing layout (Layout in the README).
 - The full netlist fails the gate-level check with unknown address bits in its K and V row
   requests, after its four unknown sources on the way to the O words were fixed (Gate-level
   check).
